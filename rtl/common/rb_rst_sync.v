@@ -1,0 +1,21 @@
+// Reset synchronizer
+module rb_rst_sync (
+    input  wire clk,
+    input  wire rst_n,
+    output wire rst_sync_n_o
+);
+
+  reg [1:0] sync_q;
+
+  // assert at once, release after two clocks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_q <= 2'b00;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_sync_n_o = sync_q[1];
+
+endmodule

@@ -1,0 +1,16 @@
++incdir+rtl/include
+rtl/common/rb_rst_sync.v
+rtl/common/rb_ram_1p.v
+rtl/common/rb_ram_1r1w.v
+rtl/lane/rb_ing.v
+rtl/lane/rb_tim.v
+rtl/lane/rb_det.v
+rtl/lane/rb_car.v
+rtl/lane/rb_hdr.v
+rtl/lane/rb_sbuf.v
+rtl/lane/rb_lane.v
+rtl/dec/rb_dec.v
+rtl/par/rb_par.v
+rtl/rec/rb_rec.v
+rtl/reg/rb_reg.v
+rtl/rb_top.v
