@@ -1,0 +1,26 @@
+# Reference model targets
+
+PYTHON ?= python3
+MODEL_DIR := dv/model
+CASE_DIR := dv/tests/cases
+MODEL_BUILD := build/model
+CASES_BUILD := build/cases
+MODEL_CASES := $(basename $(notdir $(wildcard $(CASE_DIR)/*.json)))
+
+.PHONY: model-check model-crc-vectors model-cases
+
+# Check the model against galois and zlib, and the committed CRC vectors
+# against their generator.
+model-check:
+	$(PYTHON) $(MODEL_DIR)/selftest.py
+	mkdir -p $(MODEL_BUILD)
+	$(PYTHON) $(MODEL_DIR)/gen_crc_vectors.py $(MODEL_BUILD)/crc_vectors.txt
+	diff -q $(CASE_DIR)/crc_vectors.txt $(MODEL_BUILD)/crc_vectors.txt
+
+model-crc-vectors:
+	$(PYTHON) $(MODEL_DIR)/gen_crc_vectors.py $(CASE_DIR)/crc_vectors.txt
+
+model-cases: $(addprefix $(CASES_BUILD)/,$(addsuffix /expected.txt,$(MODEL_CASES)))
+
+$(CASES_BUILD)/%/expected.txt: $(CASE_DIR)/%.json $(wildcard $(MODEL_DIR)/*.py)
+	$(PYTHON) $(MODEL_DIR)/rbgen.py $< $(CASES_BUILD)/$*
