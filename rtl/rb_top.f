@@ -10,6 +10,7 @@ rtl/lane/rb_hdr.v
 rtl/lane/rb_sbuf.v
 rtl/lane/rb_lane.v
 rtl/dec/rb_dec.v
+rtl/par/rb_par_crc.v
 rtl/par/rb_par.v
 rtl/rec/rb_rec.v
 rtl/reg/rb_reg.v
