@@ -7,7 +7,7 @@ MODEL_BUILD := build/model
 CASES_BUILD := build/cases
 MODEL_CASES := $(basename $(notdir $(wildcard $(CASE_DIR)/*.json)))
 
-.PHONY: model-check model-crc-vectors model-cases
+.PHONY: model-check model-crc-vectors model-cases model-rx-cases
 
 # Check the model against galois and zlib, and the committed CRC vectors
 # against their generator.
@@ -24,3 +24,8 @@ model-cases: $(addprefix $(CASES_BUILD)/,$(addsuffix /expected.txt,$(MODEL_CASES
 
 $(CASES_BUILD)/%/expected.txt: $(CASE_DIR)/%.json $(wildcard $(MODEL_DIR)/*.py)
 	$(PYTHON) $(MODEL_DIR)/rbgen.py $< $(CASES_BUILD)/$*
+
+# Run the floating-point receiver over every case and compare with its
+# expected records.
+model-rx-cases: model-cases
+	set -e; for c in $(MODEL_CASES); do $(PYTHON) $(MODEL_DIR)/rxcase.py $(CASES_BUILD)/$$c; done
