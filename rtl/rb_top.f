@@ -11,6 +11,10 @@ rtl/lane/rb_sbuf.v
 rtl/lane/rb_lane.v
 rtl/dec/rb_dec.v
 rtl/par/rb_par_crc.v
+rtl/par/rb_par_enc.v
+rtl/par/rb_par_info.v
+rtl/par/rb_par_alarm.v
+rtl/par/rb_par_fifo.v
 rtl/par/rb_par.v
 rtl/rec/rb_rec.v
 rtl/reg/rb_reg.v
