@@ -1,0 +1,65 @@
+// AXI4-Stream lane protocol checker
+module rb_axis_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        tvalid,
+    input logic        tready,
+    input logic [31:0] tdata,
+    input logic [ 7:0] tuser
+);
+
+  // source holds a sample until it is accepted
+  property p_held;
+    @(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid;
+  endproperty
+
+  property p_stable;
+    @(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(
+        tdata
+    ) && $stable(
+        tuser
+    );
+  endproperty
+
+  // no sample is accepted in reset or in the two clocks of its release
+  property p_reset;
+    @(posedge clk) !rst_n |-> !tready;
+  endproperty
+
+  property p_release;
+    @(posedge clk) $rose(
+        rst_n
+    ) |-> !tready ##1 !tready;
+  endproperty
+
+  // known ready outside reset
+  property p_known;
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        tready
+    );
+  endproperty
+
+  a_held :
+  assert property (p_held)
+  else $error("tvalid dropped before tready");
+
+  a_stable :
+  assert property (p_stable)
+  else $error("tdata or tuser changed while waiting for tready");
+
+  a_reset :
+  assert property (p_reset)
+  else $error("tready high in reset");
+
+  a_release :
+  assert property (p_release)
+  else $error("tready high in the two clocks of the reset release");
+
+  a_known :
+  assert property (p_known)
+  else $error("tready unknown");
+
+  c_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
+
+endmodule

@@ -1,0 +1,4 @@
+dv/sva/rb_axis_chk.sv
+dv/sva/rb_apb_chk.sv
+dv/sva/rb_axi_wr_chk.sv
+dv/sva/rb_bind.sv

@@ -1,0 +1,187 @@
+// APB master
+module rb_apb_master
+  import rb_tb_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic [15:0] paddr,
+    output logic        psel,
+    output logic        penable,
+    output logic        pwrite,
+    output logic [31:0] pwdata,
+    input  logic [31:0] prdata,
+    input  logic        pready,
+    input  logic        pslverr
+);
+
+  // last value written to each address, for the checkers
+  bit  [31:0] written             [bit [15:0]];
+
+  int         ready_limit = 5000;
+  int         poll_limit = 500000;
+  int         poll_interval = 16;
+  int         errors = 0;
+  int         transfers = 0;
+  bit         busy = 0;
+  time        last_end = 0;
+
+  initial begin
+    paddr   = '0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pwdata  = '0;
+  end
+
+  // Run one transfer and wait for pready.
+  task automatic transfer(input bit is_write, input bit [15:0] address, input bit [31:0] data,
+                          output bit [31:0] read_data, output bit error);
+    int wait_clocks;
+
+    // wait for reset and for a transfer already in progress
+    while (busy || !rst_n) @(posedge clk);
+    busy = 1;
+
+    // Leave one idle clock after the previous transfer. Verilator can commit two nonblocking
+    // writes of one signal in one time step out of order when they come from different calls.
+    if (last_end == $time) @(posedge clk);
+
+    // setup phase
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= is_write;
+    paddr   <= address;
+    pwdata  <= is_write ? data : 32'h0;
+    @(posedge clk);
+
+    // access phase
+    penable <= 1'b1;
+    wait_clocks = 0;
+    do begin
+      @(posedge clk);
+      wait_clocks++;
+    end while (!pready && wait_clocks < ready_limit);
+    read_data = prdata;
+    error = pslverr;
+    if (!pready) begin
+      $display("ERROR: APB %s 0x%04h: no pready within %0d clocks", is_write ? "write" : "read",
+               address, ready_limit);
+      errors++;
+      error = 1;
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    last_end = $time;
+    transfers++;
+    busy = 0;
+  endtask
+
+  // Write a register; pslverr counts as an error.
+  task automatic write(input bit [15:0] address, input bit [31:0] data);
+    bit [31:0] unused;
+    bit error;
+    transfer(1'b1, address, data, unused, error);
+    if (error) begin
+      $display("ERROR: APB write 0x%04h = 0x%08h failed", address, data);
+      errors++;
+    end
+    written[address] = data;
+  endtask
+
+  // Read a register; pslverr counts as an error.
+  task automatic read(input bit [15:0] address, output bit [31:0] data);
+    bit error;
+    transfer(1'b0, address, 32'h0, data, error);
+    if (error) begin
+      $display("ERROR: APB read 0x%04h failed", address);
+      errors++;
+    end
+  endtask
+
+  // Read until the masked value matches.
+  task automatic poll(input bit [15:0] address, input bit [31:0] mask, input bit [31:0] value);
+    bit [31:0] data;
+    int start_errors;
+    int waited;
+    start_errors = errors;
+    waited = 0;
+    forever begin
+      read(address, data);
+      if ((data & mask) == value || errors != start_errors) break;
+      if (waited > poll_limit) begin
+        $display("ERROR: APB poll 0x%04h mask 0x%08h for 0x%08h timed out, last 0x%08h", address,
+                 mask, value, data);
+        errors++;
+        break;
+      end
+      repeat (poll_interval) @(posedge clk);
+      waited += poll_interval + 3;
+    end
+  endtask
+
+  // Read once and compare the masked value.
+  task automatic check(input bit [15:0] address, input bit [31:0] mask, input bit [31:0] value);
+    bit [31:0] data;
+    read(address, data);
+    if ((data & mask) != value) begin
+      $display("ERROR: APB read 0x%04h gave 0x%08h, masked 0x%08h, expected 0x%08h", address, data,
+               data & mask, value);
+      errors++;
+    end
+  endtask
+
+  // Run a file of APB operations; any line that is not an operation is an error.
+  task automatic run_file(input string path, output bit ok);
+    int fd;
+    int number;
+    int start_errors;
+    string line;
+    string words[$];
+    ok = 1;
+    start_errors = errors;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open %s", path);
+      ok = 0;
+      return;
+    end
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      bit [255:0] address;
+      bit [255:0] first;
+      bit [255:0] second;
+      longint clocks;
+      bit parsed;
+      number++;
+      if (is_blank_or_comment(line)) continue;
+      split_words(line, words);
+      parsed = 0;
+      if (words[0] == "W" && words.size() == 3) begin
+        parsed = parse_hex(words[1], address) > 0 && parse_hex(words[2], first) > 0 &&
+            address[255:16] == 0 && first[255:32] == 0;
+        if (parsed) write(16'(address), 32'(first));
+      end else if ((words[0] == "P" || words[0] == "R") && words.size() == 4) begin
+        parsed = parse_hex(words[1], address) > 0 && parse_hex(words[2], first) > 0 &&
+            parse_hex(words[3], second) > 0 && address[255:16] == 0 && first[255:32] == 0 &&
+            second[255:32] == 0;
+        if (parsed && words[0] == "P") poll(16'(address), 32'(first), 32'(second));
+        if (parsed && words[0] == "R") check(16'(address), 32'(first), 32'(second));
+      end else if (words[0] == "D" && words.size() == 2) begin
+        parsed = parse_dec(words[1], clocks) && clocks >= 0 && clocks < 64'h8000_0000;
+        if (parsed) repeat (int'(clocks)) @(posedge clk);
+      end
+      if (!parsed) begin
+        $display("ERROR: %s line %0d cannot be parsed: %s", path, number, line);
+        ok = 0;
+        break;
+      end
+    end
+    $fclose(fd);
+    if (errors != start_errors) ok = 0;
+    $display("apb: %0d lines of %s done, %0d transfers so far", number, path, transfers);
+  endtask
+
+endmodule

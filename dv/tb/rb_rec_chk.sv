@@ -1,0 +1,395 @@
+// Ring record checker
+module rb_rec_chk
+  import rb_tb_pkg::*;
+();
+
+  localparam int Channels = 64;
+  localparam int LaneChannels = 32;
+
+  // expected records, in file order and per channel
+  expected_t       expected_all             [       $];
+  expected_t       pending                  [Channels] [$];
+  bit              found                    [       $];
+
+  // settings
+  bit              exact = 1;
+  real             latency_limit_us = 100.0;
+  crc_cfg_t        crc;
+  bit              stop_allowed = 0;
+  longint unsigned time_base = 0;
+  longint          lanes_start = 0;
+
+  // open burst of each channel
+  bit              open                     [Channels];
+  int              open_seq                 [Channels];
+  int              open_count               [Channels];
+  int              open_next                [Channels];
+  int              open_rate                [Channels];
+  int              open_spare               [Channels];
+  longint unsigned open_time                [Channels];
+  bit              seen                     [Channels];
+
+  int              errors = 0;
+  int              records = 0;
+  int              matched = 0;
+  int              unmatched = 0;
+  int unsigned     next_record_seq = 0;
+  longint          worst_latency = -1;
+  int              worst_channel = -1;
+  int              worst_burst = -1;
+  int              over_limit = 0;
+
+  // Report a failed check.
+  function automatic void fail(input string text);
+    $display("ERROR: ring: %s", text);
+    errors++;
+  endfunction
+
+  // Read expected.txt; an unparsable line or an empty list is an error.
+  task automatic load(input string path, output bit ok);
+    int fd;
+    int number;
+    string line;
+    string words[$];
+    ok = 1;
+    expected_all.delete();
+    foreach (pending[c]) pending[c].delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      ok = 0;
+      return;
+    end
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      expected_t entry;
+      longint value[9];
+      bit [255:0] message;
+      bit parsed;
+      number++;
+      if (is_blank_or_comment(line)) continue;
+      split_words(line, words);
+      parsed = (words.size() == 9);
+      if (parsed) begin
+        for (int k = 0; k < 9; k++) begin
+          if (k == 6) parsed &= parse_hex(words[k], message) == 64;
+          else parsed &= parse_dec(words[k], value[k]);
+        end
+      end
+      if (parsed) begin
+        parsed = value[0] >= 0 && value[0] < longint'(Channels) && value[1] >= 0 && value[1] < 65536
+            && value[3] >= 1 && value[3] <= 8 && value[2] >= 0 && value[2] < value[3]
+            && value[4] >= 0 && value[4] <= 2 && value[5] >= 0 && value[5] <= 1
+            && value[7] >= 0 && value[7] <= 1 && value[8] >= 0;
+      end
+      if (!parsed) begin
+        fail($sformatf("%s line %0d cannot be parsed: %s", path, number, line));
+        ok = 0;
+        break;
+      end
+      entry.channel = int'(value[0]);
+      entry.burst_seq = int'(value[1]);
+      entry.index = int'(value[2]);
+      entry.count = int'(value[3]);
+      entry.rate = int'(value[4]);
+      entry.spare = int'(value[5]);
+      entry.message = message;
+      entry.crc_pass = int'(value[7]);
+      entry.last_line = value[8];
+      entry.file_line = number;
+      expected_all.push_back(entry);
+      found.push_back(1'b0);
+      pending[entry.channel].push_back(entry);
+    end
+    $fclose(fd);
+    if (ok && expected_all.size() == 0) begin
+      fail($sformatf("%s lists no records", path));
+      ok = 0;
+    end
+    $display("ring: %0d expected records from %s", expected_all.size(), path);
+  endtask
+
+  // Check every expected record's last_line against the lane files.
+  task automatic check_lines(output bit ok);
+    ok = 1;
+    foreach (expected_all[n]) begin
+      int lane;
+      lane = expected_all[n].channel / LaneChannels;
+      if (!rb_tb.line_has_channel(lane, expected_all[n].last_line, expected_all[n].channel)) begin
+        fail($sformatf(
+             "expected.txt line %0d: line %0d of lane %0d is not a sample of channel %0d",
+             expected_all[n].file_line,
+             expected_all[n].last_line,
+             lane,
+             expected_all[n].channel
+             ));
+        ok = 0;
+      end
+    end
+  endtask
+
+  // Compare a record with the expected one, field by field.
+  function automatic bit same(input record_fields_t got, input expected_t want, input bit report);
+    string text;
+    text = "";
+    if (got.burst_seq != want.burst_seq)
+      text = {text, $sformatf(" burst %0d/%0d", got.burst_seq, want.burst_seq)};
+    if (got.index != want.index) text = {text, $sformatf(" index %0d/%0d", got.index, want.index)};
+    if (got.count != want.count) text = {text, $sformatf(" count %0d/%0d", got.count, want.count)};
+    if (got.rate != want.rate) text = {text, $sformatf(" rate %0d/%0d", got.rate, want.rate)};
+    if (got.spare != want.spare) text = {text, $sformatf(" spare %0d/%0d", got.spare, want.spare)};
+    if (got.crc_pass != want.crc_pass)
+      text = {text, $sformatf(" crc_pass %0d/%0d", got.crc_pass, want.crc_pass)};
+    if (got.message != want.message)
+      text = {text, $sformatf(" message %064h/%064h", got.message, want.message)};
+    if (report && text.len() > 0) begin
+      fail($sformatf(
+           "channel %0d record %0d differs from expected.txt line %0d (got/expected):%s",
+           got.channel,
+           got.record_seq,
+           want.file_line,
+           text
+           ));
+    end
+    return text.len() == 0;
+  endfunction
+
+  // Check the fields that every record must hold, whatever was sent.
+  function automatic void check_fields(input record_fields_t got, input longint unsigned now);
+    bit [31:0] value;
+    bit [31:0] field;
+    if (got.record_seq != next_record_seq) begin
+      fail($sformatf("record sequence number %0d, expected %0d", got.record_seq, next_record_seq));
+    end
+    next_record_seq = got.record_seq + 1;
+    if (got.info[31:18] != 0)
+      fail($sformatf("information word 0x%08h has reserved bits set", got.info));
+    if (got.last_word != 0)
+      fail($sformatf("record %0d bytes 60 to 63 are 0x%08h", got.record_seq, got.last_word));
+    if (got.rate == 3) fail($sformatf("record %0d has the reserved rate", got.record_seq));
+    if (got.index >= got.count) begin
+      fail($sformatf("record %0d index %0d of count %0d", got.record_seq, got.index, got.count));
+    end
+    value = crc_check_value(got.message, crc);
+    if (got.check_value != value) begin
+      fail($sformatf(
+           "record %0d check value 0x%08h, computed 0x%08h", got.record_seq, got.check_value, value
+           ));
+    end
+    field = crc_field(got.message, crc.degree);
+    if (got.crc_pass != int'(field == value)) begin
+      fail($sformatf(
+           "record %0d CRC pass %0d, but the CRC field 0x%08h and V 0x%08h say %0d",
+           got.record_seq,
+           got.crc_pass,
+           field,
+           value,
+           field == value
+           ));
+    end
+    if (got.station_time < time_base + lanes_start || got.station_time > now) begin
+      fail($sformatf(
+           "record %0d station time %0d outside %0d to %0d",
+           got.record_seq,
+           got.station_time,
+           time_base + lanes_start,
+           now
+           ));
+    end
+  endfunction
+
+  // Track the records of one burst: indices in order, the same burst fields, exactly N.
+  function automatic void check_burst(input record_fields_t got);
+    int c;
+    c = got.channel;
+    if (open[c] && got.burst_seq == open_seq[c]) begin
+      if (got.index != open_next[c] || got.count != open_count[c] || got.rate != open_rate[c]
+          || got.spare != open_spare[c] || got.station_time != open_time[c]) begin
+        fail($sformatf(
+             "channel %0d burst %0d: record index %0d count %0d rate %0d spare %0d time %0d after index %0d count %0d rate %0d spare %0d time %0d",
+             c,
+             got.burst_seq,
+             got.index,
+             got.count,
+             got.rate,
+             got.spare,
+             got.station_time,
+             open_next[c] - 1,
+             open_count[c],
+             open_rate[c],
+             open_spare[c],
+             open_time[c]
+             ));
+      end
+    end else begin
+      if (open[c] && open_next[c] != open_count[c] && !stop_allowed) begin
+        fail($sformatf(
+             "channel %0d burst %0d ended after %0d of %0d records",
+             c,
+             open_seq[c],
+             open_next[c],
+             open_count[c]
+             ));
+      end
+      if (seen[c] && (((got.burst_seq - open_seq[c]) & 32'hFFFF) == 0
+                      || ((got.burst_seq - open_seq[c]) & 32'hFFFF) >= 32'h8000)) begin
+        fail($sformatf("channel %0d burst %0d follows burst %0d", c, got.burst_seq, open_seq[c]));
+      end
+      if (got.index != 0) begin
+        fail($sformatf("channel %0d burst %0d starts with index %0d", c, got.burst_seq, got.index));
+      end
+      open_seq[c] = got.burst_seq;
+      open_count[c] = got.count;
+      open_rate[c] = got.rate;
+      open_spare[c] = got.spare;
+      open_time[c] = got.station_time;
+      seen[c] = 1;
+    end
+    open[c] = 1;
+    open_next[c] = got.index + 1;
+  endfunction
+
+  // Find the expected record that a record answers.
+  function automatic int match(input record_fields_t got, input int slot);
+    if (exact) begin
+      if (pending[got.channel].size() == 0) begin
+        fail($sformatf(
+             "channel %0d record %0d in slot %0d, burst %0d index %0d, is not expected",
+             got.channel,
+             got.record_seq,
+             slot,
+             got.burst_seq,
+             got.index
+             ));
+        return -1;
+      end
+      if (!same(got, pending[got.channel][0], 1)) begin
+        void'(pending[got.channel].pop_front());
+        return -1;
+      end
+      void'(pending[got.channel].pop_front());
+    end
+    foreach (expected_all[n]) begin
+      if (!found[n] && expected_all[n].channel == got.channel && (exact ? same(
+              got, expected_all[n], 0
+          ) : got.message == expected_all[n].message)) begin
+        found[n] = 1;
+        return n;
+      end
+    end
+    if (exact) fail("matched record missing from the expected list");
+    return -1;
+  endfunction
+
+  // Check one record read from the ring.
+  task automatic check_record(input record_t record, input int slot, input longint response_at);
+    record_fields_t got;
+    int n;
+    longint accepted;
+    longint latency;
+    got = unpack_record(record);
+    records++;
+    check_fields(got, time_base + response_at);
+    check_burst(got);
+    n = match(got, slot);
+    if (n < 0) begin
+      unmatched++;
+      return;
+    end
+    matched++;
+
+    // measure latency from the last sample of the burst
+    accepted = rb_tb.line_accept(got.channel / LaneChannels, expected_all[n].last_line);
+    if (accepted < 0 || accepted > response_at) begin
+      fail($sformatf(
+           "channel %0d burst %0d index %0d written at clock %0d before line %0d was accepted",
+           got.channel,
+           got.burst_seq,
+           got.index,
+           response_at,
+           expected_all[n].last_line
+           ));
+      return;
+    end
+    if (got.station_time > time_base + accepted) begin
+      fail($sformatf(
+           "channel %0d burst %0d station time %0d is after its last sample at %0d",
+           got.channel,
+           got.burst_seq,
+           got.station_time,
+           time_base + accepted
+           ));
+    end
+    latency = response_at - accepted;
+    if (latency > worst_latency) begin
+      worst_latency = latency;
+      worst_channel = got.channel;
+      worst_burst   = got.burst_seq;
+    end
+    if (clocks_to_us(latency) > latency_limit_us) begin
+      over_limit++;
+      if (over_limit <= 5) begin
+        fail($sformatf(
+             "channel %0d burst %0d index %0d latency %.2f us over %.2f us",
+             got.channel,
+             got.burst_seq,
+             got.index,
+             clocks_to_us(
+                 latency
+             ),
+             latency_limit_us
+             ));
+      end else begin
+        errors++;
+      end
+    end
+    if (records % 100 == 0) $display("ring: %0d records checked", records);
+  endtask
+
+  // Report what is missing and the measured latency.
+  task automatic final_report(input real min_found_percent);
+    int  missing;
+    real found_percent;
+    missing = 0;
+    foreach (found[n]) if (!found[n]) missing++;
+    for (int c = 0; c < Channels; c++) begin
+      if (open[c] && open_next[c] != open_count[c] && !stop_allowed) begin
+        fail($sformatf(
+             "channel %0d burst %0d has %0d of %0d records at the end",
+             c,
+             open_seq[c],
+             open_next[c],
+             open_count[c]
+             ));
+      end
+      if (exact && !stop_allowed && pending[c].size() > 0) begin
+        fail($sformatf(
+             "channel %0d: %0d expected records missing, first burst %0d index %0d (expected.txt line %0d)",
+             c,
+             pending[c].size(),
+             pending[c][0].burst_seq,
+             pending[c][0].index,
+             pending[c][0].file_line
+             ));
+      end
+    end
+    found_percent = expected_all.size() > 0 ? 100.0 * real'(expected_all.size() - missing)
+        / real'(expected_all.size()) : 0.0;
+    if (!exact && found_percent < min_found_percent) begin
+      fail($sformatf(
+           "found %.2f%% of the expected messages, below %.2f%%", found_percent, min_found_percent
+           ));
+    end
+    $display("ring: %0d records, %0d matched, %0d unmatched, %0d of %0d expected not found",
+             records, matched, unmatched, missing, expected_all.size());
+    if (worst_latency >= 0) begin
+      $display("ring: worst latency %.2f us (channel %0d burst %0d), limit %.2f us", clocks_to_us(
+               worst_latency), worst_channel, worst_burst, latency_limit_us);
+    end else begin
+      $display("ring: no latency measured");
+    end
+  endtask
+
+endmodule
