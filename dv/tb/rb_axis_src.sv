@@ -135,6 +135,7 @@ module rb_axis_src
           errors++;
         end
       end while (!(tready && rst_n) && !stop_request);
+      if (!(tready && rst_n)) break;
       accept_clock[n] = cycle;
       samples++;
       lines_done = n + 1;

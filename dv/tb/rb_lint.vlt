@@ -1,7 +1,7 @@
 `verilator_config
 
 // Every module includes the shared localparam files and uses only some of their names.
-lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh"
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 
 // Testbench models update their queues and counters at once inside clocked blocks, which is
 // how a model keeps one consistent state between its tasks and its clocked process.

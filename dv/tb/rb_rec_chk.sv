@@ -111,6 +111,25 @@ module rb_rec_chk
     $display("ring: %0d expected records from %s", expected_all.size(), path);
   endtask
 
+  // Forget every record seen, for a new pass after a reset.
+  task automatic restart();
+    foreach (pending[c]) pending[c].delete();
+    foreach (expected_all[n]) begin
+      pending[expected_all[n].channel].push_back(expected_all[n]);
+      found[n] = 0;
+    end
+    foreach (open[c]) begin
+      open[c] = 0;
+      seen[c] = 0;
+    end
+    next_record_seq = 0;
+    records = 0;
+    matched = 0;
+    unmatched = 0;
+    worst_latency = -1;
+    $display("ring: checker restarted");
+  endtask
+
   // Check every expected record's last_line against the lane files.
   task automatic check_lines(output bit ok);
     ok = 1;

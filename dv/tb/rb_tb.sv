@@ -72,6 +72,8 @@ module rb_tb;
   int                      poll_clocks;
   longint                  watchdog_clocks;
   int                      max_errors;
+  longint                  reset_line;
+  bit                      ring_software_running;
   longint                  records;
   longint                  case_seed;
   int                      tb_errors;
@@ -303,6 +305,7 @@ module rb_tb;
               end
               "watchdog_clocks": watchdog_clocks = value;
               "records": records = value;
+              "reset_line": reset_line = value;
               "seed": case_seed = value;
               default: parsed = 0;
             endcase
@@ -405,10 +408,31 @@ module rb_tb;
   endtask
 
   task automatic ring_software();
+    ring_software_running = 1;
     while (!ring_software_stop) begin
       repeat (poll_clocks) @(posedge clk);
       if (!ring_software_stop) drain_ring();
     end
+    ring_software_running = 0;
+  endtask
+
+  // Stop the software loop and wait for its last access to end.
+  task automatic stop_ring_software();
+    ring_software_stop = 1;
+    while (ring_software_running || u_apb.busy) @(posedge clk);
+  endtask
+
+  // Play both lanes; on the first of two passes, reset the block at a chosen line.
+  task automatic play_lanes(input bit reset_pass);
+    fork
+      u_lane0.play();
+      u_lane1.play();
+      if (reset_pass) begin
+        while (longint'(u_lane0.lines_done) < reset_line) @(posedge clk);
+        u_lane0.stop_request = 1;
+        u_lane1.stop_request = 1;
+      end
+    join
   endtask
 
   // After an injected error response, check the state that software sees.
@@ -506,6 +530,8 @@ module rb_tb;
     watchdog_clocks = 0;
     max_errors = 20;
     records = -1;
+    reset_line = -1;
+    ring_software_running = 0;
     case_seed = -1;
 
     // Give the reset a falling edge before the first clock edge.
@@ -538,6 +564,10 @@ module rb_tb;
     if (all_ok) begin
       u_chk.check_lines(ok);
       all_ok &= ok;
+    end
+    if (all_ok && reset_line >= u_lane0.line_count()) begin
+      tb_fail($sformatf("reset_line %0d is past the end of lane 0", reset_line));
+      all_ok = 0;
     end
     if (all_ok && records >= 0 && records != longint'(u_chk.expected_all.size())) begin
       tb_fail($sformatf(
@@ -582,37 +612,62 @@ module rb_tb;
         "tb: exact %0d, backpressure %0d%%, gaps %0d%%, latency limit %.1f us, watchdog %0d clocks, case seed %0d",
         exact, backpressure, gaps, latency_us, watchdog_clocks, case_seed);
 
-    // Release reset between clock edges.
-    repeat (ResetClocks) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    $display("tb: reset released at clock %0d", cycle);
+    for (int pass = 0; pass < (reset_line >= 0 ? 2 : 1); pass++) begin
+      bit reset_pass;
+      reset_pass = (pass == 0 && reset_line >= 0);
 
-    // Run the register setup from the first clock after reset.
-    u_apb.run_file({case_dir, "/setup.txt"}, ok);
-    if (!ok) begin
-      tb_fail("setup.txt failed");
-      finish_run();
+      // Restart every model for the pass that follows a reset in traffic.
+      if (pass > 0) begin
+        u_chk.restart();
+        u_lane0.stop_request = 0;
+        u_lane1.stop_request = 0;
+        u_lane0.lines_done = 0;
+        u_lane1.lines_done = 0;
+        ring_cons = 0;
+        ring_software_stop = 0;
+      end
+
+      // Release reset between clock edges.
+      repeat (ResetClocks) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+      $display("tb: reset released at clock %0d", cycle);
+
+      // Run the register setup from the first clock after reset.
+      u_apb.run_file({case_dir, "/setup.txt"}, ok);
+      if (!ok) begin
+        tb_fail("setup.txt failed");
+        finish_run();
+      end
+      check_ring_setup();
+      u_chk.crc = crc_settings();
+      $display("tb: setup done at clock %0d, CRC degree %0d poly 0x%08h reflect %0d", cycle,
+               u_chk.crc.degree, u_chk.crc.poly, u_chk.crc.reflect);
+
+      // Play the lanes while software drains the ring.
+      u_chk.lanes_start  = cycle;
+      u_chk.stop_allowed = reset_pass || axi_error >= 0;
+      fork
+        ring_software();
+      join_none
+      play_lanes(reset_pass);
+      $display("tb: lanes done at clock %0d (%0d and %0d lines)", cycle, u_lane0.lines_done,
+               u_lane1.lines_done);
+
+      // Reset the block and the memory in traffic, between clock edges.
+      if (reset_pass) begin
+        stop_ring_software();
+        $display("tb: reset in traffic at clock %0d, lane 0 line %0d, %0d writes outstanding",
+                 cycle, u_lane0.lines_done, u_mem.writes_issued - u_mem.writes_done);
+        @(negedge clk);
+        rst_n = 1'b0;
+        continue;
+      end
+
+      repeat (tail_clocks) @(posedge clk);
+      stop_ring_software();
+      drain_ring();
     end
-    check_ring_setup();
-    u_chk.crc = crc_settings();
-    $display("tb: setup done at clock %0d, CRC degree %0d poly 0x%08h reflect %0d", cycle,
-             u_chk.crc.degree, u_chk.crc.poly, u_chk.crc.reflect);
-
-    // Play the lanes while software drains the ring.
-    u_chk.lanes_start = cycle;
-    fork
-      ring_software();
-    join_none
-    fork
-      u_lane0.play();
-      u_lane1.play();
-    join
-    $display("tb: lanes done at clock %0d (%0d and %0d samples)", cycle, u_lane0.samples,
-             u_lane1.samples);
-    repeat (tail_clocks) @(posedge clk);
-    ring_software_stop = 1;
-    drain_ring();
 
     // Run the final register checks, where the case has them.
     path = {case_dir, "/final.txt"};

@@ -1,0 +1,1 @@
+// slang waivers, each with its reason on the line above
