@@ -1,0 +1,158 @@
+# Runner-BDM build and test
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+.DELETE_ON_ERROR:
+.PRECIOUS: build/cases/%/expected.txt
+
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+SEED ?= 1
+JOBS ?= 2
+RUN_TIMEOUT ?= 900
+
+BUILD := build
+RESULTS := $(BUILD)/test
+TB_BUILD := $(BUILD)/rb_tb
+TB_BIN := $(TB_BUILD)/rb_tb
+UNIT_BUILD := $(BUILD)/unit
+TOP_CASE_SRC := dv/tests/cases
+TOP_CASE_BUILD := $(BUILD)/cases
+
+RTL_LIST := rtl/rb_top.f
+MACRO_LIST := rtl/rb_macros_sim.f
+TB_LIST := dv/tb/rb_tb.f
+LINT_WAIVERS := dv/tb/rb_lint.vlt
+SLANG_WAIVERS := dv/tb/rb_slang.f
+
+# Top-level cases in Verilator, the cases also run in the simulator, and the known failures
+# (each also in the README's known issues).
+TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep
+SIM_CASES ?= one_burst_r12
+KNOWN_FAIL ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep
+
+# unit testbenches: every dv/tb/unit/<name>_tb.f
+UNIT_LISTS := $(sort $(wildcard dv/tb/unit/*_tb.f))
+UNITS := $(patsubst dv/tb/unit/%_tb.f,%,$(UNIT_LISTS))
+
+VL_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
+	--x-assign unique --x-initial unique -j $(JOBS)
+VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
+	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim)
+
+.PHONY: all lint lint-rtl lint-tb test test-runs elab tool-versions clean FORCE
+
+all: lint test elab
+
+include tools/tools.mk
+-include dv/model/model.mk
+
+# lint
+
+lint: lint-rtl lint-tb
+
+lint-rtl:
+	@echo "lint: design in Verilator"
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module rb_top -f $(RTL_LIST) -f $(MACRO_LIST)
+	@echo "lint: design in slang"
+	$(SLANG) --top rb_top -Wextra -Werror -f $(SLANG_WAIVERS) -f $(RTL_LIST) -f $(MACRO_LIST)
+
+lint-tb:
+	@echo "lint: testbench in Verilator"
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) --top-module rb_tb -f $(TB_LIST)
+	@echo "lint: testbench in slang"
+	$(SLANG) --top rb_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) -f $(TB_LIST)
+
+# design check before synthesis
+
+elab:
+	@echo "elab: whole design"
+	$(ELAB_RUN)
+	@echo "elab: passed"
+
+# tests
+
+# Write a test's verdict: PASS needs exit status 0 and the testbench's own PASS line.
+# $(1) test name, $(2) command, $(3) PASS line
+define run_test
+	@echo "run $(1)"
+	@mkdir -p $(RESULTS)
+	@if timeout $(RUN_TIMEOUT) $(2) > $(RESULTS)/$(1).log 2>&1 \
+	    && grep -qE '^PASS $(3)( |$$)' $(RESULTS)/$(1).log; then \
+	  echo PASS > $(RESULTS)/$(1).result; \
+	else \
+	  echo FAIL > $(RESULTS)/$(1).result; tail -n 8 $(RESULTS)/$(1).log; \
+	fi
+	@echo "$$(cat $(RESULTS)/$(1).result) $(1)"
+endef
+
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	-@$(MAKE) --no-print-directory -k test-runs
+	@passed=0; failed=0; unexpected=0; \
+	for test in $(TEST_NAMES); do \
+	  name=$${test%.*}; \
+	  result=$$(cat $(RESULTS)/$$test.result 2> /dev/null || echo MISSING); \
+	  known=0; for entry in $(KNOWN_FAIL); do [ "$$entry" = "$$name" ] && known=1; done; \
+	  if [ "$$result" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	    [ $$known = 1 ] && echo "note: $$test passes and is listed in KNOWN_FAIL"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    [ "$$result" = MISSING ] && echo "$$test did not run: its build or case generation failed"; \
+	    if [ $$known = 1 ]; then echo "FAIL $$test (known issue)"; \
+	    else echo "FAIL $$test"; unexpected=$$((unexpected + 1)); fi; \
+	  fi; \
+	done; \
+	for entry in $(KNOWN_FAIL); do \
+	  if ! sed -n '/^Known issues$$/,$$p' README.rst | grep -q -- "$$entry"; then \
+	    echo "KNOWN_FAIL entry $$entry is not in the README's known issues"; \
+	    unexpected=$$((unexpected + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$unexpected -eq 0 ]
+
+test-runs: $(TEST_NAMES:%=$(RESULTS)/%.result)
+
+# top-level testbench, one Verilator build for every case
+$(TB_BIN): FORCE
+	@echo "build rb_tb in Verilator"
+	@mkdir -p $(TB_BUILD)
+	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_tb -f $(TB_LIST) --Mdir $(TB_BUILD) -o rb_tb \
+	  > $(TB_BUILD)/build.log 2>&1 || { tail -n 20 $(TB_BUILD)/build.log; exit 1; }
+
+# Generate a case with the reference model.
+$(TOP_CASE_BUILD)/%/expected.txt: $(TOP_CASE_SRC)/%.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/rbgen.py $< $(TOP_CASE_BUILD)/$*
+
+$(RESULTS)/%.top-verilator.result: $(TOP_CASE_BUILD)/%/expected.txt $(TB_BIN) FORCE
+	$(call run_test,$*.top-verilator,$(TB_BIN) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED) $(VL_RUN_FLAGS),rb_tb)
+
+$(RESULTS)/%.top-sim.result: $(TOP_CASE_BUILD)/%/expected.txt FORCE
+	$(call run_test,$*.top-sim,$(call SIM_RUN,$(TB_LIST),rb_tb,$(SEED)) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED),rb_tb)
+
+# unit testbenches
+$(UNIT_BUILD)/%/unit_tb: FORCE
+	@echo "build $*_tb in Verilator"
+	@mkdir -p $(UNIT_BUILD)/$*
+	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module $*_tb -f dv/tb/unit/$*_tb.f --Mdir $(UNIT_BUILD)/$* -o unit_tb \
+	  > $(UNIT_BUILD)/$*/build.log 2>&1 || { tail -n 20 $(UNIT_BUILD)/$*/build.log; exit 1; }
+
+$(RESULTS)/%.unit-verilator.result: $(UNIT_BUILD)/%/unit_tb FORCE
+	$(call run_test,$*.unit-verilator,$(UNIT_BUILD)/$*/unit_tb +seed=$(SEED) $(VL_RUN_FLAGS),$*)
+
+$(RESULTS)/%.unit-sim.result: FORCE
+	$(call run_test,$*.unit-sim,$(call SIM_RUN,dv/tb/unit/$*_tb.f,$*_tb,$(SEED)) +seed=$(SEED),$*)
+
+tool-versions:
+	@for tool in $(TOOL_VERSIONS); do $$tool --version; done
+
+clean:
+	rm -rf $(BUILD)/rb_tb $(BUILD)/unit $(BUILD)/test $(BUILD)/cases
+
+FORCE:
