@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .DEFAULT_GOAL := all
 .DELETE_ON_ERROR:
-.PRECIOUS: build/cases/%/expected.txt
+.SECONDARY:
 
 PYTHON ?= python3
 VERILATOR ?= verilator
@@ -24,7 +24,9 @@ RTL_LIST := rtl/rb_top.f
 MACRO_LIST := rtl/rb_macros_sim.f
 TB_LIST := dv/tb/rb_tb.f
 LINT_WAIVERS := dv/tb/rb_lint.vlt
+TB_LINT_WAIVERS := dv/tb/rb_lint_tb.vlt
 SLANG_WAIVERS := dv/tb/rb_slang.f
+TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
 
 # Top-level cases in Verilator, the cases also run in the simulator, and the known failures
 # (each also in the README's known issues).
@@ -43,7 +45,7 @@ VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim)
 
-.PHONY: all lint lint-rtl lint-tb test test-runs elab tool-versions clean FORCE
+.PHONY: all lint lint-rtl lint-tb test test-runs elab tool-versions tools-present clean FORCE
 
 all: lint test elab
 
@@ -62,9 +64,11 @@ lint-rtl:
 
 lint-tb:
 	@echo "lint: testbench in Verilator"
-	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) --top-module rb_tb -f $(TB_LIST)
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+	  --top-module rb_tb -f $(TB_LIST)
 	@echo "lint: testbench in slang"
-	$(SLANG) --top rb_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) -f $(TB_LIST)
+	$(SLANG) --top rb_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) -f $(TB_SLANG_WAIVERS) \
+	  -f $(TB_LIST)
 
 # design check before synthesis
 
@@ -151,6 +155,12 @@ $(RESULTS)/%.unit-sim.result: FORCE
 
 tool-versions:
 	@for tool in $(TOOL_VERSIONS); do $$tool --version; done
+
+tools-present:
+	@for tool in $(VERILATOR) $(SLANG) $(SIM_TOOL) $(ELAB_TOOL) $(PYTHON); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
+	done
+	@echo "tools present"
 
 clean:
 	rm -rf $(BUILD)/rb_tb $(BUILD)/unit $(BUILD)/test $(BUILD)/cases

@@ -1,0 +1,3 @@
+// The design's own warnings are reported by the design lint, so the testbench lint counts only
+// warnings in the testbench and the checkers.
+--suppress-warnings rtl/...
