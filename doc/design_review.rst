@@ -1,0 +1,131 @@
+Runner-BDM design review
+========================
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
+cases through it and reported the faults they could show. The plan was fixed as the table says. A
+test marked not yet written does not exist yet, and a test that exists but fails is listed in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - With traceback at one step a clock, a 320-step chunk, then a 262-step final chunk, lets the
+       next chunk's ACS overwrite the start of the first survivor bank before the traceback has
+       read it, and the bit LIFO is overwritten too. Messages fail their CRC only at full load.
+     - high
+     - Traceback at two steps a clock from even and odd survivor banks, an interlock that holds
+       the ACS off a bank not yet released, an assertion that the interlock never waits in normal
+       traffic, and a double-buffered LIFO.
+     - Decoder unit test with non-final, final and non-final chunks back to back, every bit
+       checked: not yet written. Same channel alone and at full load, records compared: not yet
+       written.
+   * - 2
+     - A lag-one differential UW correlation at Es/N0 2 dB finds only 91% to 98% of bursts at the
+       threshold that keeps false alarms within 2 per 64 channel-ms.
+     - high
+     - Four coherent 16-symbol segments combined differentially, with a power-normalized
+       threshold.
+     - Detection and false-alarm baselines of the floating-point model, outside CI. The same runs
+       in RTL: not yet written.
+   * - 3
+     - Frequency from lag-one products has a spread of about 1% of the symbol rate at 2 dB, so
+       the carrier loop would need ±3.3% pull-in and slips or locks wrong in 3% to 7% of bursts.
+     - high
+     - Coarse frequency from the angle of the segment products, which span 16 symbols: about
+       0.02% accuracy and ±3.1% pull-in.
+     - Detector frequency error over ±1% at 2 dB against the model's statistics: not yet written.
+       ``offsets_10db`` decodes bursts at ±1% offset at 10 dB.
+   * - 4
+     - A data-aided training loop started near 180 degrees locks to 0 within the UW, and a π flip
+       from the UW correlation sign then inverts a correct lock. Every message of the burst
+       fails, noiseless ones included.
+     - high
+     - No training and no flip. The coherent UW correlation, derotated by the coarse frequency,
+       gives the starting carrier phase with its sign, and the Costas loop starts from it at the
+       header.
+     - ``phase_sweep``: noiseless bursts over the full circle, densely near 90, 180 and 270
+       degrees, every bit checked.
+   * - 5
+     - A 70-symbol carrier delay line makes the last-symbol-to-record time about 131 µs at 1
+       Msym/s with 64 aligned burst ends, over the 100 µs limit.
+     - high
+     - A delay line of about 8 symbols that only covers the detector's latency. The budget is
+       about 56 µs at 4 Msym/s and 68 µs at 1 Msym/s.
+     - Latency is measured on every record of every top-level case against ``latency_us``. The
+       full-load case and the 64-channel case at 1 Msym/s with aligned burst ends: not yet
+       written.
+   * - 6
+     - Tickets that name only a channel outlive an abort. After a disable and re-enable, or an
+       overflow, a stale ticket decodes chunk 0 of the next burst before its data is written, and
+       the free pointer can pass the write pointer.
+     - high
+     - Tickets carry the burst tag and are discarded at the queue head when their burst is gone.
+       A per-channel count of pending tickets gives the drained status.
+     - Disable and re-enable with tickets queued, and an overflow with chunks ready: not yet
+       written. Scheduler proof at four channels with aborts: not yet in the Makefile.
+   * - 7
+     - A reset while an AXI4 burst is half sent leaves the subordinate expecting beats, so later
+       records are shifted by two beats and stale responses are taken for new writes.
+     - high
+     - The specification requires the subordinate to be reset with the block. A ring enable bit
+       and an idle status let software stop the ring cleanly before a reset.
+     - The testbench resets its memory with the block and can reset in traffic (``reset_line``),
+       with the first APB access in the first clock after the release. The case and the
+       stop-idle-reset case: not yet written.
+   * - 8
+     - After an error response, writes completed behind it are never published or counted,
+       every later record counts as a dropped burst, and admitted bursts never return their
+       reservations.
+     - medium
+     - Stop after the outstanding writes, report the failed slot and the number of later
+       completed writes, clear all reservations, count a drop once per burst.
+     - The testbench injects an error on a chosen write (``axi_error``) and checks ``RING_FAIL``,
+       ``RING_PROD`` and ``STATUS``. The case with other bursts in flight: not yet written.
+   * - 9
+     - The timing loop integrator random-walks on noise between bursts and after 100 ms of idle is
+       about 0.9% off, so the next burst's UW is smeared and its payload slips.
+     - high
+     - Clamp the integrator to the channel's nominal rate plus or minus a little over 100 ppm.
+     - Long idle noise, then bursts at +100 ppm and −100 ppm that must decode: not yet written.
+       ``offsets_10db`` has ±100 ppm bursts after a short lead-in.
+   * - 10
+     - At 4 Msym/s the first payload symbol can follow the last header symbol by 64 clocks, not
+       90, so a header and SNR path sized to 90 corrupts the first payload step in about 19% of
+       bursts.
+     - medium
+     - Budget 64 clocks, keep the carrier delay constant for the whole burst, and assert the
+       bound.
+     - The assertion, with bursts at 4 Msym/s over all timing phases: not yet written.
+   * - 11
+     - The Hadamard decoder always returns a codeword, so most false alarms gate the detector for
+       a bogus burst of up to 4,204 symbols, blinding it about 1.1% of the time.
+     - medium
+     - Reject a header whose largest coefficient is below a programmed fraction of its energy,
+       abort it as no header and re-arm the detector at once.
+     - Noise-only run counting no-header aborts, and a forced false alarm closely followed by a
+       real burst: not yet written.
+   * - 12
+     - Resampling to two samples per symbol without a low-pass filter folds the wideband noise of
+       the 11.25 MS/s input into the band of a slow channel. At 1 Msym/s the noise in the matched
+       filter output rises by several dB and the decoding target is missed.
+     - high
+     - A low-pass filter ahead of the interpolator in the timing unit, with its band chosen from
+       the channel's symbol rate.
+     - Message error rate at 1 Msym/s against the floating-point model: not yet written.
+   * - 13
+     - A burst admitted before the ring is stopped and restarted keeps writing its remaining
+       records after the restart into slots that the new ring never reserved, and can overwrite
+       records that software has not read.
+     - high
+     - On a stop or an error response every admitted burst is marked dropped, its remaining
+       records are discarded even if the ring is enabled again before they arrive, and the drop
+       is counted once (interface specification, Descriptor ring, Stop).
+     - Stop with a burst half written, re-enable, and check that none of its records appears:
+       not yet written. The memory model flags any write into a slot holding an unread record.

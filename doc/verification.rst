@@ -1,0 +1,301 @@
+Runner-BDM verification
+=======================
+
+The block is verified against its interface specification by a module-based SystemVerilog
+testbench and a Python reference model. The model, written from the specification, generates each
+top-level case: the register setup, the two lane streams and the list of expected records. The
+testbench plays the case into the block, reads the descriptor ring as software would and checks
+every record. The hardest units also have testbenches of their own.
+
+Testbench
+---------
+
+The top module is ``rb_tb`` in ``dv/tb/rb_tb.sv``. It holds the block, one model for each port and
+the record checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``rb_axis_src`` (one per lane)
+     - plays ``lane0.txt`` or ``lane1.txt``: presents each line in turn, holds a sample until
+       ``tready``, drives ``tvalid`` low for a ``-`` line, optionally inserts random idle clocks,
+       and records the clock at which each line was accepted
+   * - ``rb_apb_master``
+     - write, read, poll and check tasks, and the interpreter for ``setup.txt`` and ``final.txt``
+   * - ``rb_axi_mem``
+     - AXI4 write subordinate with random ``awready`` and ``wready``, a settable write response
+       latency, an error response on a chosen write, and reset with the block
+   * - ``rb_rec_chk``
+     - reads ``expected.txt`` and checks every record read from the ring
+   * - ``rb_tb_pkg``
+     - file parsing, the specification's CRC and the record layout
+
+A run goes as follows. The testbench reads the case and stops with a failure if any file is
+missing or holds a line it cannot parse. It holds ``rst_n`` low for 20 clocks, releases it between
+clock edges and starts ``setup.txt`` in the first clock after the release. It then starts both
+lanes in the same clock. While they play, a software loop reads ``RING_PROD`` every 200 clocks,
+checks the records in the slots from its consumer index up to ``RING_PROD`` and writes
+``RING_CONS``. After the lanes end it waits ``tail_clocks``, drains the ring once more, runs
+``final.txt`` if the case has one, and reports. The run passes only if no check failed, and prints
+``PASS rb_tb <case>`` as its last line. A failure ends with ``$fatal``.
+
+``station_time`` counts clocks from a start value taken from the seed, so every record's time can
+be placed against the lane clocks.
+
+Plusargs
+   ``+case=<folder>`` (required), ``+seed=N`` (default 1), ``+gaps=<percent>``,
+   ``+backpressure=<percent>`` and ``+watchdog=<clocks>`` override the case's parameters,
+   ``+max_errors=N`` (default 20) stops the run after that many errors.
+
+Random state
+   Verilator builds with ``--x-assign unique --x-initial unique`` and runs with
+   ``+verilator+rand+reset+2 +verilator+seed+N``, so every register that reset does not set starts
+   at a random value. The simulator run starts every variable unknown. The lane gaps, the ready
+   signals of the memory and the write response latency come from generators seeded by ``+seed``.
+
+Watchdog
+   A run that has not ended after the ``watchdog_clocks`` parameter (by default one million clocks
+   plus four per lane line plus ``tail_clocks``) fails. A lane sample that is not accepted within
+   20,000 clocks, an APB transfer without ``pready`` within 5,000 clocks and a poll that does not
+   match within 500,000 clocks are errors.
+
+Checks on every record
+----------------------
+
+The record layout is the one of the interface specification (section Records). For every record
+that software reads from the ring, the checker confirms that:
+
+- a write to the slot completed with OKAY before ``RING_PROD`` covered it;
+- the record sequence number is one more than that of the previous record, starting at 0 after
+  reset;
+- the check value V equals the CRC of the message computed with the settings that ``setup.txt``
+  wrote (the register reset values where it wrote none), and its upper bits are zero;
+- the CRC pass bit is set exactly when the message's CRC field equals V;
+- bytes 60 to 63 and bits 31:18 of the information word are zero, and the rate is not reserved;
+- the message index is below the count, the records of one burst carry indices 0 to N − 1 in
+  order with the same count, rate, spare bit and station time, a channel's burst sequence numbers
+  increase, and every burst has exactly N records;
+- the station time lies between the start of the lanes and the write response.
+
+When ``exact`` is 1, each record must also equal the next expected record of its channel in every
+field of ``expected.txt``: burst sequence number, index, count, rate, spare bit, all 256 message
+bits and CRC pass. A record of a channel with no expected record left is an error, and every
+expected record must have arrived by the end. When ``exact`` is 0, a record is matched to an
+expected record of its channel by its message bits, and the run reports how many expected messages
+were found.
+
+Latency
+   For every matched record the checker takes the clock at which its burst's ``last_line`` sample
+   was accepted and the clock of the record's write response. A record written before that sample
+   was accepted is an error, and so is a latency above ``latency_us`` (at 360 MHz). The run prints
+   the worst latency with its channel and burst. The station time of a matched record must not be
+   later than its ``last_line`` sample.
+
+The memory model also checks each write as it arrives: the address is a slot of the programmed
+ring and the next slot after the previous write, the slot does not hold a record that software has
+not read, the write has four beats with all strobes set, and after an error response no new write
+address is presented.
+
+Error response and reset in traffic
+-----------------------------------
+
+With ``axi_error N`` the write response of the N-th write after reset (from 0) is SLVERR. The
+records before it are checked as usual, so each channel's records must be the first of its expected
+list, in order. At the end the checker reads ``STATUS``, ``RING_PROD``, ``RING_FAIL`` and
+``AXI_ERR`` and requires ``RING_STOPPED`` and ``RING_IDLE`` set, ``RING_PROD`` and
+``RING_FAIL.SLOT`` at the failed slot, ``RING_FAIL.LATER`` equal to the number of later writes
+that the memory answered with OKAY, and one error counted.
+
+With ``reset_line L`` the case runs twice. The first pass stops both lanes when lane 0 has passed
+line L, lets the software loop finish its last access and asserts ``rst_n`` between clock edges,
+so that writes in progress are abandoned and the memory model is reset with the block. The second
+pass starts again from the register setup in the first clock after the release and must produce
+every expected record, with record sequence numbers from 0. In the first pass records are checked
+as they arrive, but bursts cut by the reset are allowed.
+
+Port checkers
+-------------
+
+The checkers in ``dv/sva`` are bound to ``rb_top`` in ``dv/sva/rb_bind.sv`` and use only its port
+names. They run in every top-level test. Unit checkers are added to the same bind file and to
+``dv/sva/rb_sva.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - assertions
+   * - ``rb_axis_chk`` (each lane)
+     - ``tvalid`` held and ``tdata`` and ``tuser`` stable until ``tready``; ``tready`` low while
+       ``rst_n`` is low and in the two clocks after it rises; ``tready`` known outside reset
+   * - ``rb_apb_chk``
+     - access phase follows the setup phase; request stable until ``pready``; ``pready``,
+       ``pslverr`` and read data known at completion; ``pready`` low in reset and its two release
+       clocks, and no completion in the 640 clocks of the statistics sweep; ``irq`` low in reset
+       and known outside it
+   * - ``rb_axi_wr_chk``
+     - write address and data stable until accepted; ``awlen`` 3, ``awsize`` 4, INCR, 64-byte
+       aligned, ``awid`` 0, ``awcache`` 0011, ``awprot`` 0; all strobes set and ``wlast`` exactly
+       on the fourth beat; at most four writes outstanding (a write counts from its address or
+       its first beat, whichever comes first, until its response); no response without a write;
+       valid signals and ``bready`` low in reset and its two release clocks; ``bready`` high
+       from the third clock after the release
+
+Case files
+----------
+
+Each top-level case is a JSON description in ``dv/tests/cases/<case>.json``. The Makefile writes
+it into ``build/cases/<case>`` with ``python3 dv/model/rbgen.py``. Lines starting with ``#`` are
+comments in ``setup.txt``, ``final.txt``, ``expected.txt`` and ``params.txt``. Every other line
+must parse, or the run fails.
+
+``setup.txt`` and ``final.txt``
+   APB operations in order, one per line, numbers in hex: ``W <addr> <data>`` writes, ``P <addr>
+   <mask> <value>`` reads until the read data AND mask equals value, ``R <addr> <mask> <value>``
+   reads once and checks, ``D <clocks>`` (decimal) waits. A transfer that ends with ``pslverr`` is
+   an error. ``final.txt`` is optional and runs after the last ring drain.
+
+``lane0.txt`` and ``lane1.txt``
+   One line per channelizer slot: ``<channel> <I> <Q>`` in decimal, I and Q from −2048 to 2047,
+   or ``-`` for a slot without ``tvalid``. Lines are numbered from 0, and ``-`` lines count.
+
+``expected.txt``
+   One line per expected record: ``<channel> <burst_seq> <index> <count> <rate> <spare> <message>
+   <crc_pass> <last_line>``. ``count`` is the message count N (1 to 8), so the record holds N − 1.
+   ``message`` is the 256 message bits as 64 hex digits with the first bit in the most significant
+   position. ``last_line`` is the line number, in the lane file of the channel, of the first sample
+   after the centre of the burst's last symbol, and must hold a sample of that channel. An empty
+   list is an error.
+
+``params.txt``
+   ``key value`` lines. A key that is not in this table, or given twice, is an error.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - key
+        - value
+        - required
+      * - ``exact``
+        - 1: exactly the expected records, bit-exact, in per-channel order; 0: records matched by
+          message
+        - yes
+      * - ``backpressure``
+        - percentage of clocks with ``awready`` low, and separately with ``wready`` low (0 to 99)
+        - yes
+      * - ``latency_us``
+        - latency limit in microseconds
+        - yes
+      * - ``ring_base``
+        - ring base address in hex, 64-byte aligned; ``setup.txt`` must program the same
+        - yes
+      * - ``ring_size``
+        - ring size in slots; ``setup.txt`` must program the same
+        - yes
+      * - ``tail_clocks``
+        - clocks to run after the lane files end
+        - yes
+      * - ``records``
+        - number of lines in ``expected.txt``, checked when present
+        - no
+      * - ``seed``
+        - the generator's seed, printed only
+        - no
+      * - ``gaps``
+        - percentage of random idle clocks before each lane line (0 to 90), default 0
+        - no
+      * - ``b_latency``, ``b_jitter``
+        - write response latency in clocks after the last beat, plus a random 0 to ``b_jitter``;
+          defaults 2 and 6
+        - no
+      * - ``axi_error``
+        - number of the write, from 0 after reset, that gets an SLVERR response
+        - no
+      * - ``reset_line``
+        - lane 0 line at which the block is reset in traffic, then the case runs again
+        - no
+      * - ``min_found``
+        - with ``exact 0``, the lowest percentage of expected messages that must be found
+        - no
+      * - ``poll_clocks``
+        - clocks between two reads of ``RING_PROD``, default 200
+        - no
+      * - ``watchdog_clocks``
+        - run limit in clocks
+        - no
+
+Unit testbenches
+----------------
+
+Only the decoder, the CRC engine and the record unit get a testbench of their own. Each is
+``dv/tb/unit/<name>_tb.sv`` with its file list ``dv/tb/unit/<name>_tb.f``, takes ``+seed=N``,
+prints its progress and ends with ``PASS <name>``. ``make test`` builds and runs every file list it
+finds there in Verilator and in the simulator. A run passes only with exit status 0 and its PASS
+line.
+
+Tests
+-----
+
+``make test`` runs the unit testbenches, the cases of ``TOP_CASES`` in Verilator and the cases of
+``SIM_CASES`` in the simulator. A case in ``KNOWN_FAIL`` runs and reports, but does not fail the
+target, and must be listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - what it checks beyond every record
+   * - ``rb_par_crc`` (unit)
+     - CRC engine alone
+     - the checks of its own testbench
+   * - ``one_burst_r12``
+     - one noiseless rate-1/2 message on channel 0 at 4 Msym/s
+     - bit-exact record, latency; also run in the simulator
+   * - ``eight_msg_r12``
+     - noiseless eight-message rate-1/2 bursts at 1, 2.5 and 4 Msym/s on three channels of both
+       lanes, one message with a corrupted CRC
+     - bit-exact records, CRC fail reported with the right V
+   * - ``offsets_10db``
+     - rate-1/2 bursts at Es/N0 10 dB, carrier offsets up to ±1% of the symbol rate, ±100 ppm
+       symbol-clock offsets, random phases, four channels at 1 to 4 Msym/s
+     - bit-exact records
+   * - ``phase_sweep``
+     - noiseless bursts with the carrier phase swept over the full circle, densely near 90, 180
+       and 270 degrees, two back-to-back bursts per channel on 24 channels
+     - bit-exact records, back-to-back bursts
+
+These are not yet written: the full-load case (64 channels, 4 Msym/s, rate 3/4, 25% write
+backpressure, 2 ms) with decoder occupancy and peak buffer fill, the punctured rates, a channel
+alone against the same channel at full load, the reserved-rate header, the ring held full for
+200 µs, reconfiguration of one channel in traffic, an AXI4 error response in the middle of a burst,
+a reset in traffic, the longest rate-1/2 burst, and the noise-only and 2 dB detection runs.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - where
+   * - lane sample held by ``tready`` low
+     - ``rb_axis_chk.c_stall``
+   * - APB transfer with wait states
+     - ``rb_apb_chk.c_wait``
+   * - APB transfer ending with ``pslverr``
+     - ``rb_apb_chk.c_error``
+   * - write address held by ``awready`` low
+     - ``rb_axi_wr_chk.c_aw_stall``
+   * - first data beat before its write address
+     - ``rb_axi_wr_chk.c_w_before_aw``
+   * - four writes outstanding
+     - ``rb_axi_wr_chk.c_full``
+   * - error write response
+     - ``rb_axi_wr_chk.c_error``
+   * - each rate, each message count 1 to 8, a CRC failure, back-to-back bursts on one channel,
+       a burst dropped at the ring, an overflow, a disable in mid-burst, a reset in traffic, ring
+       wrap
+     - not yet written
