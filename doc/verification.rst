@@ -45,9 +45,9 @@ checks the records in the slots from its consumer index up to ``RING_PROD`` and 
 be placed against the lane clocks.
 
 Plusargs
-   ``+case=<folder>`` (required), ``+seed=N`` (default 1), ``+gaps=<percent>``,
-   ``+backpressure=<percent>`` and ``+watchdog=<clocks>`` override the case's parameters,
-   ``+max_errors=N`` (default 20) stops the run after that many errors.
+   ``+case=<folder>`` (required) and ``+seed=N`` (default 1). ``+gaps``, ``+backpressure``,
+   ``+b_latency``, ``+b_jitter``, ``+axi_error`` and ``+watchdog`` override the case parameters
+   of the same names, and ``+max_errors=N`` (default 20) stops the run after that many errors.
 
 Random state
    Verilator builds with ``--x-assign unique --x-initial unique`` and runs with
@@ -96,7 +96,8 @@ Latency
 The memory model also checks each write as it arrives: the address is a slot of the programmed
 ring and the next slot after the previous write, the slot does not hold a record that software has
 not read, the write has four beats with all strobes set, and after an error response no new write
-address is presented.
+address is presented. The slot order starts again only at reset, so a case that restarts the ring
+by software cannot be checked yet.
 
 Error response and reset in traffic
 -----------------------------------
@@ -186,7 +187,7 @@ must parse, or the run fails.
         - percentage of clocks with ``awready`` low, and separately with ``wready`` low (0 to 99)
         - yes
       * - ``latency_us``
-        - latency limit in microseconds
+        - latency limit in microseconds, above 0
         - yes
       * - ``ring_base``
         - ring base address in hex, 64-byte aligned; ``setup.txt`` must program the same
@@ -217,8 +218,8 @@ must parse, or the run fails.
         - lane 0 line at which the block is reset in traffic, then the case runs again
         - no
       * - ``min_found``
-        - with ``exact 0``, the lowest percentage of expected messages that must be found
-        - no
+        - the lowest percentage of expected messages that must be found, above 0
+        - with ``exact 0``
       * - ``poll_clocks``
         - clocks between two reads of ``RING_PROD``, default 200
         - no

@@ -269,7 +269,7 @@ module rb_tb;
             ring_base = 40'(wide);
           end
           "latency_us", "min_found": begin
-            parsed = parse_real(words[1]);
+            parsed = parse_real(words[1]) && words[1].atoreal() > 0.0;
             if (words[0] == "latency_us") latency_us = words[1].atoreal();
             else min_found = words[1].atoreal();
           end
@@ -325,6 +325,10 @@ module rb_tb;
         tb_fail($sformatf("%s has no %s", path, required[k]));
         ok = 0;
       end
+    end
+    if (ok && !exact && !have.exists("min_found")) begin
+      tb_fail($sformatf("%s has exact 0 but no min_found", path));
+      ok = 0;
     end
   endtask
 
@@ -555,6 +559,9 @@ module rb_tb;
     void'($value$plusargs("gaps=%d", gaps));
     void'($value$plusargs("backpressure=%d", backpressure));
     void'($value$plusargs("watchdog=%d", watchdog_clocks));
+    void'($value$plusargs("b_latency=%d", b_latency));
+    void'($value$plusargs("b_jitter=%d", b_jitter));
+    void'($value$plusargs("axi_error=%d", axi_error));
     u_lane0.load({case_dir, "/lane0.txt"}, ok);
     all_ok &= ok;
     u_lane1.load({case_dir, "/lane1.txt"}, ok);
