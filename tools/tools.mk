@@ -2,7 +2,7 @@
 
 # simulator: $(call SIM_RUN,file list,top,seed)
 SIM_TOOL ?= poppy
-SIM_RUN = $(SIM_TOOL) sim --timescale 1ps/1ps -f $(1) --top $(2) --seed $(3)
+SIM_RUN = $(SIM_TOOL) sim --timescale 1ps/1ps --stop-after-errors 20 -f $(1) --top $(2) --seed $(3)
 
 # Design check before synthesis. The RAM macros are black boxes: the check takes no Liberty, so
 # their simulation models are read as trusted files that declare the ports and nothing more.
