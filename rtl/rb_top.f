@@ -17,5 +17,10 @@ rtl/par/rb_par_alarm.v
 rtl/par/rb_par_fifo.v
 rtl/par/rb_par.v
 rtl/rec/rb_rec.v
+rtl/reg/rb_reg_fifo.v
+rtl/reg/rb_reg_evq.v
+rtl/reg/rb_reg_stat.v
+rtl/reg/rb_reg_irq.v
+rtl/reg/rb_reg_ch.v
 rtl/reg/rb_reg.v
 rtl/rb_top.v
