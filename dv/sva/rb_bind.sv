@@ -52,3 +52,87 @@ bind rb_top rb_axi_wr_chk u_axi_chk (
     .bvalid (m_axi_bvalid),
     .bready (m_axi_bready)
 );
+
+bind rb_par rb_par_chk #(
+    .OUT_DEPTH(OUT_DEPTH),
+    .ITEM_W   (ITEM_W)
+) u_par_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ch_enable(rg_ch_enable_i),
+    .dc_valid(dc_valid_i),
+    .dc_ready(dc_ready_o),
+    .dc_first(dc_first_i),
+    .dc_last(dc_last_i),
+    .dc_abort(dc_abort_i),
+    .dc_ch(dc_ch_i),
+    .dc_tag(dc_tag_i),
+    .dc_payload({dc_msg_idx_i, dc_byte_i, dc_hard_i, dc_kept_i, dc_prev_i}),
+    .pa_valid(pa_valid_o),
+    .pa_ready(pa_ready_i),
+    .pa_abort(pa_abort_o),
+    .pa_ch(pa_ch_o),
+    .pa_tag(pa_tag_o),
+    .out_item(out_item),
+    .held(held_q),
+    .out_count(out_count),
+    .out_push(last_valid),
+    .in_message_end(in_beat && in_last_q),
+    .errors_valid(errors_valid),
+    .crc_valid(crc_valid),
+    .last_valid(last_valid),
+    .last_abort(last_abort),
+    .look_valid(in_beat && in_last_q),
+    .look_ch(in_ch_q),
+    .info_found(info_found),
+    .look_write_clash(ln_bi_valid_i[in_ch_q[5]] &&
+        (in_ch_q[5] ? u_info.post_addr[1] : u_info.post_addr[0]) == u_info.look_addr),
+    .count_valid(count_valid),
+    .count_fail(!crc_ok),
+    .alarm_set(alarm_set),
+    .st_valid(pa_st_valid_o),
+    .alarm_set_out(pa_alarm_set_o),
+    .busy(pa_busy_o)
+);
+
+bind rb_reg rb_reg_chk #(
+    .PORTS(ST_PORTS)
+) u_reg_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pready(pready),
+    .acc_stat(acc_stat_q),
+    .acc_write(acc_write_q),
+    .stat_issue(stat_issue),
+    .stat_answer(stat_done || stat_done_q),
+    .sweep(u_stat.sweep_q),
+    .st_valid(st_valid_i),
+    .port_full(u_stat.u_evq.port_full),
+    .port_count({
+      u_stat.u_evq.g_port[8].u_fifo.count_q,
+      u_stat.u_evq.g_port[7].u_fifo.count_q,
+      u_stat.u_evq.g_port[6].u_fifo.count_q,
+      u_stat.u_evq.g_port[5].u_fifo.count_q,
+      u_stat.u_evq.g_port[4].u_fifo.count_q,
+      u_stat.u_evq.g_port[3].u_fifo.count_q,
+      u_stat.u_evq.g_port[2].u_fifo.count_q,
+      u_stat.u_evq.g_port[1].u_fifo.count_q,
+      u_stat.u_evq.g_port[0].u_fifo.count_q
+    }),
+    .queue_count(u_stat.u_evq.count_q),
+    .inc_valid(u_stat.inc_valid),
+    .inc_take(u_stat.inc_take),
+    .read_inc(u_stat.read_valid_q && u_stat.read_kind_q == 2'd0),
+    .update_inc(u_stat.update_valid_q && u_stat.update_kind_q == 2'd0),
+    .irq_status(u_irq.status_q),
+    .irq_enable(u_irq.enable_q),
+    .irq(irq_o),
+    .ch_enable(rg_ch_enable_o),
+    .ch_start(rg_ch_start_o),
+    .ch_epoch(rg_ch_epoch_o),
+    .ring_enable(rg_ring_enable_o),
+    .ring_start(rg_ring_start_o),
+    .ring_idle(rc_ring_idle_i)
+);

@@ -44,6 +44,7 @@ module rb_par_crc (
     input [GROUP_W-1:0] value;
     integer i;
     begin
+      reverse_byte = {GROUP_W{1'b0}};
       for (i = 0; i < GROUP_W; i = i + 1) begin
         reverse_byte[i] = value[GROUP_W-1-i];
       end
@@ -54,6 +55,7 @@ module rb_par_crc (
     input [REG_W-1:0] value;
     integer i;
     begin
+      reverse_word = {REG_W{1'b0}};
       for (i = 0; i < REG_W; i = i + 1) begin
         reverse_word[i] = value[REG_W-1-i];
       end
