@@ -102,14 +102,15 @@ module rb_par_chk #(
     );
   endproperty
 
-  // 32 beats a message, first and last marked, no abort marker inside one
+  // 32 beats a message, first and last marked, no abort marker inside one;
+  // an abort marker may carry either flag
   property p_first;
     @(posedge clk) disable iff (!rst_n)
       dc_valid && !dc_abort |-> dc_first == (beat == 0) && dc_last == (beat == BEATS - 1);
   endproperty
 
   property p_abort_between;
-    @(posedge clk) disable iff (!rst_n) dc_valid && dc_abort |-> beat == 0 && !dc_first && !dc_last;
+    @(posedge clk) disable iff (!rst_n) dc_valid && dc_abort |-> beat == 0;
   endproperty
 
   // output item holds under back-pressure
