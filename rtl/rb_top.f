@@ -4,6 +4,12 @@ rtl/common/rb_ram_1p.v
 rtl/common/rb_ram_1r1w.v
 rtl/lane/rb_ing.v
 rtl/lane/rb_tim.v
+rtl/lane/rb_det_hist.v
+rtl/lane/rb_det_corr.v
+rtl/lane/rb_det_derot.v
+rtl/lane/rb_det_cordic.v
+rtl/lane/rb_det_frac.v
+rtl/lane/rb_det_ctl.v
 rtl/lane/rb_det.v
 rtl/lane/rb_car.v
 rtl/lane/rb_hdr.v

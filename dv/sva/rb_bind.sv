@@ -136,3 +136,37 @@ bind rb_reg rb_reg_chk #(
     .ring_start(rg_ring_start_o),
     .ring_idle(rc_ring_idle_i)
 );
+
+bind rb_det rb_det_chk #(
+    .LANE(LANE)
+) u_det_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (rg_ch_start_i),
+    .arm_post  (sp_arm_valid_i),
+    .arm_ch    (sp_arm_ch_i),
+    .arm_abort (sp_arm_abort_i),
+    .arm_len   (sp_arm_len_i),
+    .mb_valid  (u_ctl.mb_valid_q),
+    .mb_take   (u_ctl.take_s21),
+    .mb_take_ch(u_ctl.it_ch_i),
+    .item      (keep_s0),
+    .item_ch   (ch_s0),
+    .item_final(final_s0),
+    .cordic_in (valid_q[CORDIC_IN]),
+    .cordic_out(cordic_valid),
+    .ctl_valid (u_ctl.valid_s22),
+    .open      (u_ctl.open_s24),
+    .rearm     (u_ctl.rearm_s24),
+    .timeout   (u_ctl.timeout_s24),
+    .lost      (u_ctl.lost_s24),
+    .event_ch  (u_ctl.ch_s24),
+    .event_sym (u_ctl.sym_s23),
+    .seed      (dt_cs_valid_o),
+    .seed_ch   (dt_cs_ch_o),
+    .seed_hdr  (dt_cs_hdr_sym_o),
+    .tseed     (dt_tseed_valid_o),
+    .tseed_ch  (dt_tseed_ch_o),
+    .stat      (dt_st_valid_o),
+    .stat_ch   (dt_st_ch_o)
+);

@@ -3,4 +3,5 @@ dv/sva/rb_apb_chk.sv
 dv/sva/rb_axi_wr_chk.sv
 dv/sva/rb_par_chk.sv
 dv/sva/rb_reg_chk.sv
+dv/sva/rb_det_chk.sv
 dv/sva/rb_bind.sv
