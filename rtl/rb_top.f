@@ -11,7 +11,17 @@ rtl/lane/rb_det_cordic.v
 rtl/lane/rb_det_frac.v
 rtl/lane/rb_det_ctl.v
 rtl/lane/rb_det.v
+rtl/lane/rb_car_rot.v
+rtl/lane/rb_car_lock.v
 rtl/lane/rb_car.v
+rtl/lane/rb_hdr_bfly.v
+rtl/lane/rb_hdr_fht.v
+rtl/lane/rb_hdr_log2.v
+rtl/lane/rb_hdr_exp2.v
+rtl/lane/rb_hdr_snr.v
+rtl/lane/rb_hdr_len.v
+rtl/lane/rb_hdr_quant.v
+rtl/lane/rb_hdr_dpct.v
 rtl/lane/rb_hdr.v
 rtl/lane/rb_sbuf.v
 rtl/lane/rb_lane.v

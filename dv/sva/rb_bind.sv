@@ -170,3 +170,54 @@ bind rb_det rb_det_chk #(
     .stat      (dt_st_valid_o),
     .stat_ch   (dt_st_ch_o)
 );
+
+bind rb_car rb_car_chk u_car_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (rg_ch_start_i),
+    .item      (tm_valid_i),
+    .item_ch   (tm_ch_i),
+    .post      (mb_post),
+    .post_ch   (dt_cs_ch_i),
+    .mb_valid  (mb_pend_q),
+    .take      (mb_take),
+    .take_ch   (ch_c0),
+    .take_stale(seed_stale_c0),
+    .take_gap  (seed_gap_c0),
+    .burst     (start_c1),
+    .burst_ch  (ch_c1),
+    .out       (cr_valid_o),
+    .out_ch    (cr_ch_o),
+    .out_pos   (cr_pos_o)
+);
+
+bind rb_hdr rb_hdr_chk u_hdr_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (rg_ch_start_i),
+    .launch     (launch_h1),
+    .launch_ch  (ch_h1),
+    .res_post   (res_we),
+    .res_post_ch(res_waddr),
+    .res_take   (commit_live_h1 && (state_h1 == ST_WAIT)),
+    .res_take_ch(ch_h1),
+    .res_event  (result_commit),
+    .pay_event  (event_live),
+    .wr_valid   (sp_wr_valid_o),
+    .wr_ch      (sp_wr_ch_o),
+    .wr_addr    (sp_wr_addr_o),
+    .tk_valid   (sp_tk_valid_o),
+    .tk_ch      (sp_tk_ch_o),
+    .bd_valid   (sp_bd_valid_o),
+    .bd_ch      (sp_bd_ch_o),
+    .bd_start   (sp_bd_start_o),
+    .ab_valid   (sp_ab_valid_o),
+    .ab_ch      (sp_ab_ch_o),
+    .ab_resume  (sp_ab_resume_o),
+    .free_valid (dc_free_valid_i),
+    .free_ch    (dc_free_ch_i),
+    .free_ptr   (dc_free_ptr_i),
+    .arm_valid  (sp_arm_valid_o),
+    .arm_ch     (sp_arm_ch_o),
+    .arm_abort  (sp_arm_abort_o)
+);

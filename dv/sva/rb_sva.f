@@ -4,4 +4,6 @@ dv/sva/rb_axi_wr_chk.sv
 dv/sva/rb_par_chk.sv
 dv/sva/rb_reg_chk.sv
 dv/sva/rb_det_chk.sv
+dv/sva/rb_car_chk.sv
+dv/sva/rb_hdr_chk.sv
 dv/sva/rb_bind.sv

@@ -1,38 +1,38 @@
 // Carrier loop
 module rb_car (
-    input  wire clk,
-    input  wire rst_n,
+    input  wire        clk,
+    input  wire        rst_n,
     input  wire [31:0] rg_ch_enable_i,
     input  wire [31:0] rg_ch_start_i,
     input  wire [63:0] rg_ch_epoch_i,
     input  wire [31:0] rg_car_loop_i,
     input  wire [15:0] rg_lock_thr_i,
-    input  wire tm_valid_i,
-    input  wire [4:0] tm_ch_i,
-    input  wire [1:0] tm_epoch_i,
-    input  wire tm_phase_i,
+    input  wire        tm_valid_i,
+    input  wire [ 4:0] tm_ch_i,
+    input  wire [ 1:0] tm_epoch_i,
+    input  wire        tm_phase_i,
     input  wire [15:0] tm_sym_i,
-    input  wire tm_tseq_i,
+    input  wire        tm_tseq_i,
     input  wire [11:0] tm_i_i,
     input  wire [11:0] tm_q_i,
-    input  wire dt_cs_valid_i,
-    input  wire [4:0] dt_cs_ch_i,
-    input  wire [1:0] dt_cs_epoch_i,
+    input  wire        dt_cs_valid_i,
+    input  wire [ 4:0] dt_cs_ch_i,
+    input  wire [ 1:0] dt_cs_epoch_i,
     input  wire [15:0] dt_cs_hdr_sym_i,
-    input  wire dt_cs_half_i,
-    input  wire dt_cs_tseq_i,
+    input  wire        dt_cs_half_i,
+    input  wire        dt_cs_tseq_i,
     input  wire [15:0] dt_cs_freq_i,
     input  wire [15:0] dt_cs_phase_i,
     input  wire [31:0] dt_cs_m2_i,
     input  wire [47:0] dt_cs_m4_i,
     input  wire [63:0] dt_cs_time_i,
     input  wire [15:0] dt_cs_bseq_i,
-    output wire cr_valid_o,
-    output wire [4:0] cr_ch_o,
-    output wire [1:0] cr_epoch_o,
+    output wire        cr_valid_o,
+    output wire [ 4:0] cr_ch_o,
+    output wire [ 1:0] cr_epoch_o,
     output wire [12:0] cr_pos_o,
     output wire [11:0] cr_soft_o,
-    output wire cr_lock_o,
+    output wire        cr_lock_o,
     output wire [31:0] cr_m2_o,
     output wire [47:0] cr_m4_o,
     output wire [63:0] cr_time_o,
@@ -40,17 +40,706 @@ module rb_car (
     output wire [15:0] cr_bseq_o
 );
 
-  // placeholder until the unit is written
-  assign cr_valid_o = 0;
-  assign cr_ch_o = 0;
-  assign cr_epoch_o = 0;
-  assign cr_pos_o = 0;
-  assign cr_soft_o = 0;
-  assign cr_lock_o = 0;
-  assign cr_m2_o = 0;
-  assign cr_m4_o = 0;
-  assign cr_time_o = 0;
-  assign cr_freq_o = 0;
-  assign cr_bseq_o = 0;
+  `include "rb_defs.vh"
+  `include "rb_regs.vh"
+
+  // delay line
+  localparam DELAY = 12;
+  localparam LINE_ADDR_W = 4;
+  localparam LINE_DEPTH = RB_LANE_CH << LINE_ADDR_W;
+  localparam PAIR_W = 1 + 4 * RB_MF_W;
+  localparam FILL_W = 4;
+  localparam [FILL_W-1:0] FILL_MAX = {FILL_W{1'b1}};
+
+  // loop arithmetic
+  localparam ACC_W = 32;
+  localparam ACC_EXT_W = ACC_W + 2;
+  localparam ROT_W = RB_MF_W + 1;
+  localparam ERR_SHIFT = 16;
+  localparam SQ_W = 2 * ROT_W;
+  localparam AVG_SHIFT = 5;
+  localparam AVG_W = SQ_W + AVG_SHIFT + 2;
+  localparam POWER_W = AVG_W - 1;
+
+  // header moments
+  localparam RAW_SQ_W = 2 * RB_MF_W;
+  localparam RAW_POWER_W = RAW_SQ_W + 1;
+  localparam P8_W = RAW_POWER_W - RB_M4_SHIFT;
+  localparam P8_SQ_W = 2 * P8_W;
+  localparam HM2_W = RAW_POWER_W + 5;
+  localparam HM4_W = P8_SQ_W + 5;
+  localparam [RB_POS_W-1:0] HDR_LAST = RB_HDR_LEN - 1;
+  localparam [RB_POS_W-1:0] POS_MAX = {RB_POS_W{1'b1}};
+
+  // context layouts
+  localparam SEQ_W = 2 * RB_MF_W + FILL_W + 1 + RB_POS_W + 2;
+  localparam TRACK_W = ACC_W + AVG_W + POWER_W + HM2_W + HM4_W;
+  localparam INFO_W = RB_M2_W + RB_M4_W + RB_TIME_W + RB_FREQ_W + RB_BSEQ_W;
+
+  genvar c;
+
+  // input stage c0
+
+  reg                  valid_c0;
+  reg [  RB_LCH_W-1:0] ch_c0;
+  reg [RB_EPOCH_W-1:0] epoch_c0;
+  reg                  phase_c0;
+  reg [  RB_SYM_W-1:0] sym_c0;
+  reg                  tseq_c0;
+  reg [   RB_MF_W-1:0] i_c0;
+  reg [   RB_MF_W-1:0] q_c0;
+
+  // register the matched-filter item
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c0 <= 1'b0;
+    end else begin
+      valid_c0 <= tm_valid_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_c0    <= tm_ch_i;
+    epoch_c0 <= tm_epoch_i;
+    phase_c0 <= tm_phase_i;
+    sym_c0   <= tm_sym_i;
+    tseq_c0  <= tm_tseq_i;
+    i_c0     <= tm_i_i;
+    q_c0     <= tm_q_i;
+  end
+
+  // drop stale epochs and disabled channels
+  wire live_c0 = valid_c0 && rg_ch_enable_i[ch_c0] &&
+      (rg_ch_epoch_i[ch_c0*RB_EPOCH_W+:RB_EPOCH_W] == epoch_c0);
+
+  // first visit and seed mailbox
+
+  reg [RB_LANE_CH-1:0] first_q;
+  reg [RB_LANE_CH-1:0] mb_pend_q;
+  reg [RB_LANE_CH-1:0] mb_half_q;
+  reg [RB_LANE_CH-1:0] mb_tseq_q;
+  reg [RB_EPOCH_W-1:0] mb_epoch_q[0:RB_LANE_CH-1];
+  reg [RB_SYM_W-1:0] mb_sym_q[0:RB_LANE_CH-1];
+  reg [RB_FREQ_W-1:0] mb_freq_q[0:RB_LANE_CH-1];
+  reg [RB_PHASE_W-1:0] mb_phase_q[0:RB_LANE_CH-1];
+
+  wire                  mb_post = dt_cs_valid_i && rg_ch_enable_i[dt_cs_ch_i] &&
+      (rg_ch_epoch_i[dt_cs_ch_i*RB_EPOCH_W+:RB_EPOCH_W] == dt_cs_epoch_i);
+
+  // compare the delayed symbol with the seed
+  wire [RB_SYM_W-1:0] line_sym_c0 = sym_c0 - DELAY[RB_SYM_W-1:0];
+  wire [RB_SYM_W-1:0] seed_gap_c0 = line_sym_c0 - mb_sym_q[ch_c0];
+  wire seed_stale_c0 = mb_epoch_q[ch_c0] != epoch_c0;
+  wire                  mb_take = live_c0 && phase_c0 && mb_pend_q[ch_c0] &&
+      (seed_stale_c0 || !seed_gap_c0[RB_SYM_W-1]);
+  wire seed_c0 = mb_take && !seed_stale_c0 && (seed_gap_c0 == {RB_SYM_W{1'b0}});
+
+  // A post in the clock of a take is kept for the next visit. A post in the
+  // clock of a channel start belongs to the channel's previous life and is dropped.
+  generate
+    for (c = 0; c < RB_LANE_CH; c = c + 1) begin : g_mailbox
+      wire post_here = mb_post && (dt_cs_ch_i == c);
+      wire take_here = mb_take && (ch_c0 == c);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mb_pend_q[c] <= 1'b0;
+          first_q[c]   <= 1'b0;
+        end else begin
+          if (rg_ch_start_i[c]) begin
+            mb_pend_q[c] <= 1'b0;
+          end else if (post_here) begin
+            mb_pend_q[c] <= 1'b1;
+          end else if (take_here) begin
+            mb_pend_q[c] <= 1'b0;
+          end
+          if (rg_ch_start_i[c]) begin
+            first_q[c] <= 1'b1;
+          end else if (live_c0 && (ch_c0 == c)) begin
+            first_q[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // store the seed fields
+  always @(posedge clk) begin
+    if (mb_post) begin
+      mb_half_q[dt_cs_ch_i]  <= dt_cs_half_i;
+      mb_tseq_q[dt_cs_ch_i]  <= dt_cs_tseq_i;
+      mb_epoch_q[dt_cs_ch_i] <= dt_cs_epoch_i;
+      mb_sym_q[dt_cs_ch_i]   <= dt_cs_hdr_sym_i;
+      mb_freq_q[dt_cs_ch_i]  <= dt_cs_freq_i;
+      mb_phase_q[dt_cs_ch_i] <= dt_cs_phase_i;
+    end
+  end
+
+  // context RAMs
+
+  wire                            seq_we;
+  wire [               SEQ_W-1:0] seq_wdata;
+  wire [               SEQ_W-1:0] seq_rdata;
+  wire                            line_we;
+  wire [LINE_ADDR_W+RB_LCH_W-1:0] line_waddr;
+  wire [              PAIR_W-1:0] line_wdata;
+  wire [              PAIR_W-1:0] line_rdata;
+  wire                            phase_we;
+  wire [               ACC_W-1:0] phase_wdata;
+  wire [               ACC_W-1:0] phase_rdata;
+  wire                            track_re;
+  wire                            track_we;
+  wire [             TRACK_W-1:0] track_wdata;
+  wire [             TRACK_W-1:0] track_rdata;
+  wire                            info_re;
+  wire [              INFO_W-1:0] info_rdata;
+  reg  [            RB_LCH_W-1:0] ch_c1;
+  reg  [            RB_LCH_W-1:0] ch_c6;
+  reg  [            RB_LCH_W-1:0] ch_c8;
+
+  // sequence state, written in c1
+  rb_ram_1r1w #(
+      .DEPTH(RB_LANE_CH),
+      .WIDTH(SEQ_W)
+  ) u_seq_ram (
+      .clk        (clk),
+      .ram_re_i   (valid_c0),
+      .ram_raddr_i(ch_c0),
+      .ram_rdata_o(seq_rdata),
+      .ram_we_i   (seq_we),
+      .ram_waddr_i(ch_c1),
+      .ram_wdata_i(seq_wdata)
+  );
+
+  // symbol pairs, sixteen per channel
+  rb_ram_1r1w #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(PAIR_W)
+  ) u_line_ram (
+      .clk        (clk),
+      .ram_re_i   (valid_c0 && phase_c0),
+      .ram_raddr_i({ch_c0, line_sym_c0[LINE_ADDR_W-1:0]}),
+      .ram_rdata_o(line_rdata),
+      .ram_we_i   (line_we),
+      .ram_waddr_i(line_waddr),
+      .ram_wdata_i(line_wdata)
+  );
+
+  // carrier phase, written in c8
+  rb_ram_1r1w #(
+      .DEPTH(RB_LANE_CH),
+      .WIDTH(ACC_W)
+  ) u_phase_ram (
+      .clk        (clk),
+      .ram_re_i   (valid_c0),
+      .ram_raddr_i(ch_c0),
+      .ram_rdata_o(phase_rdata),
+      .ram_we_i   (phase_we),
+      .ram_waddr_i(ch_c8),
+      .ram_wdata_i(phase_wdata)
+  );
+
+  // frequency, lock averages and header moments, read in c6 and written in c8
+  rb_ram_1r1w #(
+      .DEPTH(RB_LANE_CH),
+      .WIDTH(TRACK_W)
+  ) u_track_ram (
+      .clk        (clk),
+      .ram_re_i   (track_re),
+      .ram_raddr_i(ch_c6),
+      .ram_rdata_o(track_rdata),
+      .ram_we_i   (track_we),
+      .ram_waddr_i(ch_c8),
+      .ram_wdata_i(track_wdata)
+  );
+
+  // A seed is posted only while the detector is gated, after the previous burst's
+  // header has left, so the read of the burst's own entry in c8 never meets a post.
+  rb_ram_1r1w #(
+      .DEPTH(RB_LANE_CH),
+      .WIDTH(INFO_W)
+  ) u_info_ram (
+      .clk        (clk),
+      .ram_re_i   (info_re),
+      .ram_raddr_i(ch_c8),
+      .ram_rdata_o(info_rdata),
+      .ram_we_i   (mb_post),
+      .ram_waddr_i(dt_cs_ch_i),
+      .ram_wdata_i({dt_cs_m2_i, dt_cs_m4_i, dt_cs_time_i, dt_cs_freq_i, dt_cs_bseq_i})
+  );
+
+  // stage c1: sequence, seed start and sample choice
+
+  reg                   valid_c1;
+  reg [ RB_EPOCH_W-1:0] epoch_c1;
+  reg                   phase_c1;
+  reg [LINE_ADDR_W-1:0] sym_c1;
+  reg                   tseq_c1;
+  reg [    RB_MF_W-1:0] i_c1;
+  reg [    RB_MF_W-1:0] q_c1;
+  reg                   first_c1;
+  reg                   seed_c1;
+  reg                   seed_half_c1;
+  reg                   seed_tseq_c1;
+  reg [  RB_FREQ_W-1:0] seed_freq_c1;
+  reg [ RB_PHASE_W-1:0] seed_phase_c1;
+
+  // carry the item and its seed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c1 <= 1'b0;
+    end else begin
+      valid_c1 <= live_c0;
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_c1         <= ch_c0;
+    epoch_c1      <= epoch_c0;
+    phase_c1      <= phase_c0;
+    sym_c1        <= sym_c0[LINE_ADDR_W-1:0];
+    tseq_c1       <= tseq_c0;
+    i_c1          <= i_c0;
+    q_c1          <= q_c0;
+    first_c1      <= first_q[ch_c0];
+    seed_c1       <= seed_c0;
+    seed_half_c1  <= mb_half_q[ch_c0];
+    seed_tseq_c1  <= mb_tseq_q[ch_c0];
+    seed_freq_c1  <= mb_freq_q[ch_c0];
+    seed_phase_c1 <= mb_phase_q[ch_c0];
+  end
+
+  wire [ RB_MF_W-1:0] hold_i_c1;
+  wire [ RB_MF_W-1:0] hold_q_c1;
+  wire [  FILL_W-1:0] fill_c1;
+  wire                active_c1;
+  wire [RB_POS_W-1:0] pos_c1;
+  wire                burst_tseq_c1;
+  wire                burst_half_c1;
+
+  // use initial values on the first visit
+  assign {hold_i_c1, hold_q_c1, fill_c1, active_c1, pos_c1, burst_tseq_c1, burst_half_c1} =
+      first_c1 ? {SEQ_W{1'b0}} : seq_rdata;
+
+  wire pair_c1 = valid_c1 && phase_c1;
+  wire start_c1 = pair_c1 && seed_c1 && (fill_c1 >= DELAY[FILL_W-1:0]);
+  wire run_c1 = pair_c1 && (active_c1 || start_c1);
+
+  // advance the burst
+  wire [RB_POS_W-1:0] next_pos_c1 = start_c1 ? {RB_POS_W{1'b0}} :
+      (run_c1 && (pos_c1 != POS_MAX)) ? pos_c1 + 1'b1 : pos_c1;
+  wire next_tseq_c1 = start_c1 ? seed_tseq_c1 : burst_tseq_c1;
+  wire next_half_c1 = start_c1 ? seed_half_c1 : burst_half_c1;
+  wire [FILL_W-1:0] next_fill_c1 = (pair_c1 && (fill_c1 != FILL_MAX)) ? fill_c1 + 1'b1 : fill_c1;
+  wire [RB_MF_W-1:0] next_hold_i_c1 = phase_c1 ? hold_i_c1 : i_c1;
+  wire [RB_MF_W-1:0] next_hold_q_c1 = phase_c1 ? hold_q_c1 : q_c1;
+
+  assign seq_we = valid_c1;
+  assign seq_wdata = {
+    next_hold_i_c1,
+    next_hold_q_c1,
+    next_fill_c1,
+    active_c1 || start_c1,
+    next_pos_c1,
+    next_tseq_c1,
+    next_half_c1
+  };
+
+  // write the completed pair
+  assign line_we = pair_c1;
+  assign line_waddr = {ch_c1, sym_c1};
+  assign line_wdata = {tseq_c1, hold_i_c1, hold_q_c1, i_c1, q_c1};
+
+  wire               line_tseq_c1;
+  wire [RB_MF_W-1:0] line_on_i_c1;
+  wire [RB_MF_W-1:0] line_on_q_c1;
+  wire [RB_MF_W-1:0] line_mid_i_c1;
+  wire [RB_MF_W-1:0] line_mid_q_c1;
+
+  assign {line_tseq_c1, line_on_i_c1, line_on_q_c1, line_mid_i_c1, line_mid_q_c1} = line_rdata;
+
+  // Symbols sent before the timing seed took effect carry the old tseq and take
+  // the phase that the detector chose.
+  wire use_mid_c1 = (line_tseq_c1 != next_tseq_c1) && next_half_c1;
+
+  // clamp the seeded frequency
+  wire [RB_FREQ_W-1:0] clamp_c1 = rg_car_loop_i[RB_CAR_CLAMP_LSB+RB_FREQ_W-1] ?
+      {1'b0, {(RB_FREQ_W - 1) {1'b1}}} : rg_car_loop_i[RB_CAR_CLAMP_LSB+:RB_FREQ_W];
+  wire signed [RB_FREQ_W:0] seed_freq_wide_c1 = {seed_freq_c1[RB_FREQ_W-1], seed_freq_c1};
+  wire signed [RB_FREQ_W:0] clamp_pos_c1 = {1'b0, clamp_c1};
+  wire signed [RB_FREQ_W:0] clamp_neg_c1 = -clamp_pos_c1;
+  wire signed [RB_FREQ_W:0] seed_clamped_c1 = (seed_freq_wide_c1 > clamp_pos_c1) ? clamp_pos_c1 :
+      (seed_freq_wide_c1 < clamp_neg_c1) ? clamp_neg_c1 : seed_freq_wide_c1;
+
+  wire unused_clamp_sign = seed_clamped_c1[RB_FREQ_W];
+
+  // stages c2 to c5: derotation and raw power
+
+  reg run_c2;
+  reg [RB_LCH_W-1:0] ch_c2;
+  reg [RB_EPOCH_W-1:0] epoch_c2;
+  reg [RB_POS_W-1:0] pos_c2;
+  reg start_c2;
+  reg [ACC_W-1:0] theta_c2;
+  reg [ACC_W-1:0] seed_freq_c2;
+  reg signed [RB_MF_W-1:0] i_c2;
+  reg signed [RB_MF_W-1:0] q_c2;
+
+  // pick the sample and the phase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_c2 <= 1'b0;
+    end else begin
+      run_c2 <= run_c1;
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_c2        <= ch_c1;
+    epoch_c2     <= epoch_c1;
+    pos_c2       <= next_pos_c1;
+    start_c2     <= start_c1;
+    theta_c2     <= start_c1 ? {seed_phase_c1, {(ACC_W - RB_PHASE_W) {1'b0}}} : phase_rdata;
+    seed_freq_c2 <= {seed_clamped_c1[RB_FREQ_W-1:0], {(ACC_W - RB_FREQ_W) {1'b0}}};
+    i_c2         <= use_mid_c1 ? line_mid_i_c1 : line_on_i_c1;
+    q_c2         <= use_mid_c1 ? line_mid_q_c1 : line_on_q_c1;
+  end
+
+  wire [ROT_W-1:0] rot_i_c6;
+  wire [ROT_W-1:0] rot_q_c6;
+
+  // derotate by the loop phase
+  rb_car_rot u_rot (
+      .clk        (clk),
+      .rot_theta_i(theta_c2),
+      .rot_i_i    (i_c2),
+      .rot_q_i    (q_c2),
+      .rot_i_o    (rot_i_c6),
+      .rot_q_o    (rot_q_c6)
+  );
+
+  reg [RAW_SQ_W-1:0] i_sq_c3;
+  reg [RAW_SQ_W-1:0] q_sq_c3;
+  reg [RAW_POWER_W-1:0] power_c4;
+  reg [P8_SQ_W-1:0] power_sq_c5;
+  reg [RAW_POWER_W-1:0] power_c5;
+
+  // square the raw sample for the moments
+  always @(posedge clk) begin
+    i_sq_c3     <= i_c2 * i_c2;
+    q_sq_c3     <= q_c2 * q_c2;
+    power_c4    <= {1'b0, i_sq_c3} + {1'b0, q_sq_c3};
+    power_sq_c5 <= power_c4[RAW_POWER_W-1:RB_M4_SHIFT] * power_c4[RAW_POWER_W-1:RB_M4_SHIFT];
+    power_c5    <= power_c4;
+  end
+
+  // carry the item to the loop update
+  reg     [            3:0] run_pipe;
+  reg     [   RB_LCH_W-1:0] ch_pipe     [3:6];
+  reg     [ RB_EPOCH_W-1:0] epoch_pipe  [3:6];
+  reg     [   RB_POS_W-1:0] pos_pipe    [3:6];
+  reg     [            6:3] start_pipe;
+  reg     [      ACC_W-1:0] theta_pipe  [3:6];
+  reg     [      ACC_W-1:0] freq_pipe   [3:6];
+  reg     [RAW_POWER_W-1:0] power_c6;
+  reg     [    P8_SQ_W-1:0] power_sq_c6;
+  integer                   k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_pipe <= 4'd0;
+    end else begin
+      run_pipe <= {run_pipe[2:0], run_c2};
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_pipe[3]    <= ch_c2;
+    epoch_pipe[3] <= epoch_c2;
+    pos_pipe[3]   <= pos_c2;
+    start_pipe[3] <= start_c2;
+    theta_pipe[3] <= theta_c2;
+    freq_pipe[3]  <= seed_freq_c2;
+    for (k = 4; k <= 6; k = k + 1) begin
+      ch_pipe[k]    <= ch_pipe[k-1];
+      epoch_pipe[k] <= epoch_pipe[k-1];
+      pos_pipe[k]   <= pos_pipe[k-1];
+      start_pipe[k] <= start_pipe[k-1];
+      theta_pipe[k] <= theta_pipe[k-1];
+      freq_pipe[k]  <= freq_pipe[k-1];
+    end
+    power_c6    <= power_c5;
+    power_sq_c6 <= power_sq_c5;
+  end
+
+  // stage c6: phase error and squares
+
+  wire                    run_c6 = run_pipe[3];
+  wire signed [ROT_W-1:0] i_rot_c6 = rot_i_c6;
+  wire signed [ROT_W-1:0] q_rot_c6 = rot_q_c6;
+
+  always @* begin
+    ch_c6 = ch_pipe[6];
+  end
+
+  // decision-directed Costas error
+  wire signed [ROT_W-1:0] error_c6 = i_rot_c6[ROT_W-1] ? -q_rot_c6 : q_rot_c6;
+  wire signed [ACC_W-1:0] error_wide_c6 = {
+    {(ACC_W - ROT_W - ERR_SHIFT) {error_c6[ROT_W-1]}}, error_c6, {ERR_SHIFT{1'b0}}
+  };
+  wire [RB_LOOP_SHIFT_W-1:0] kp_c6 = rg_car_loop_i[RB_TIM_KP_LSB+:RB_LOOP_SHIFT_W];
+  wire [RB_LOOP_SHIFT_W-1:0] ki_c6 = rg_car_loop_i[RB_TIM_KI_LSB+:RB_LOOP_SHIFT_W];
+
+  assign track_re = run_c6;
+
+  reg run_c7;
+  reg [RB_LCH_W-1:0] ch_c7;
+  reg [RB_EPOCH_W-1:0] epoch_c7;
+  reg [RB_POS_W-1:0] pos_c7;
+  reg start_c7;
+  reg [ACC_W-1:0] theta_c7;
+  reg [ACC_W-1:0] seed_freq_c7;
+  reg signed [ACC_W-1:0] prop_c7;
+  reg signed [ACC_W-1:0] integ_c7;
+  reg [SQ_W-1:0] i_sq_c7;
+  reg [SQ_W-1:0] q_sq_c7;
+  reg [RAW_POWER_W-1:0] power_c7;
+  reg [P8_SQ_W-1:0] power_sq_c7;
+  reg [RB_MF_W-1:0] soft_c7;
+
+  // saturate the real part to the soft value width
+  wire [RB_MF_W-1:0] soft_c6 = (i_rot_c6[ROT_W-1] != i_rot_c6[ROT_W-2]) ?
+      {i_rot_c6[ROT_W-1], {(RB_MF_W - 1) {~i_rot_c6[ROT_W-1]}}} : i_rot_c6[RB_MF_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_c7 <= 1'b0;
+    end else begin
+      run_c7 <= run_c6;
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_c7        <= ch_pipe[6];
+    epoch_c7     <= epoch_pipe[6];
+    pos_c7       <= pos_pipe[6];
+    start_c7     <= start_pipe[6];
+    theta_c7     <= theta_pipe[6];
+    seed_freq_c7 <= freq_pipe[6];
+    prop_c7      <= error_wide_c6 >>> kp_c6;
+    integ_c7     <= error_wide_c6 >>> ki_c6;
+    i_sq_c7      <= i_rot_c6 * i_rot_c6;
+    q_sq_c7      <= q_rot_c6 * q_rot_c6;
+    power_c7     <= power_c6;
+    power_sq_c7  <= power_sq_c6;
+    soft_c7      <= soft_c6;
+  end
+
+  // stage c7: loop, lock averages and moments
+
+  wire [  ACC_W-1:0] track_freq_c7;
+  wire [  AVG_W-1:0] track_real_c7;
+  wire [POWER_W-1:0] track_power_c7;
+  wire [  HM2_W-1:0] track_m2_c7;
+  wire [  HM4_W-1:0] track_m4_c7;
+
+  // start a burst from the seed
+  assign {track_freq_c7, track_real_c7, track_power_c7, track_m2_c7, track_m4_c7} =
+      start_c7 ? {seed_freq_c7, {(TRACK_W - ACC_W) {1'b0}}} : track_rdata;
+
+  // second-order loop with a clamped integrator
+  wire [RB_FREQ_W-1:0] clamp_c7 = rg_car_loop_i[RB_CAR_CLAMP_LSB+RB_FREQ_W-1] ?
+      {1'b0, {(RB_FREQ_W - 1) {1'b1}}} : rg_car_loop_i[RB_CAR_CLAMP_LSB+:RB_FREQ_W];
+  wire signed [ACC_EXT_W-1:0] fmax_c7 = {2'b00, clamp_c7, {(ACC_W - RB_FREQ_W) {1'b0}}};
+  wire signed [ACC_EXT_W-1:0] freq_sum_c7 = $signed(
+      {{2{track_freq_c7[ACC_W-1]}}, track_freq_c7}
+  ) + $signed(
+      {{2{integ_c7[ACC_W-1]}}, integ_c7}
+  );
+  wire [ACC_W-1:0] next_freq_c7 = (freq_sum_c7 > fmax_c7) ? fmax_c7[ACC_W-1:0] :
+      (freq_sum_c7 < -fmax_c7) ? -fmax_c7[ACC_W-1:0] : freq_sum_c7[ACC_W-1:0];
+  wire [ACC_W-1:0] next_theta_c7 = theta_c7 + track_freq_c7 + prop_c7;
+
+  // exponential averages of I^2 - Q^2 and I^2 + Q^2
+  wire signed [AVG_W-1:0] real_c7 = $signed(track_real_c7);
+  wire signed [AVG_W-1:0] i_sq_wide_c7 = {{(AVG_W - SQ_W) {1'b0}}, i_sq_c7};
+  wire signed [AVG_W-1:0] q_sq_wide_c7 = {{(AVG_W - SQ_W) {1'b0}}, q_sq_c7};
+  wire signed [AVG_W-1:0] next_real_c7 = real_c7 - (real_c7 >>> AVG_SHIFT) + i_sq_wide_c7 -
+      q_sq_wide_c7;
+  wire [POWER_W-1:0] next_power_c7 = track_power_c7 - (track_power_c7 >> AVG_SHIFT) +
+      i_sq_wide_c7[POWER_W-1:0] + q_sq_wide_c7[POWER_W-1:0];
+
+  // header moments
+  wire in_header_c7 = pos_c7 <= HDR_LAST;
+  wire [HM2_W-1:0] next_m2_c7 = in_header_c7 ?
+      track_m2_c7 + {{(HM2_W - RAW_POWER_W) {1'b0}}, power_c7} : track_m2_c7;
+  wire [HM4_W-1:0] next_m4_c7 = in_header_c7 ?
+      track_m4_c7 + {{(HM4_W - P8_SQ_W) {1'b0}}, power_sq_c7} : track_m4_c7;
+
+  reg run_c8;
+  reg [RB_EPOCH_W-1:0] epoch_c8;
+  reg [RB_POS_W-1:0] pos_c8;
+  reg [ACC_W-1:0] theta_c8;
+  reg [ACC_W-1:0] freq_c8;
+  reg [AVG_W-1:0] real_c8;
+  reg [POWER_W-1:0] power_c8;
+  reg [HM2_W-1:0] m2_c8;
+  reg [HM4_W-1:0] m4_c8;
+  reg [RB_MF_W-1:0] soft_c8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_c8 <= 1'b0;
+    end else begin
+      run_c8 <= run_c7;
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_c8    <= ch_c7;
+    epoch_c8 <= epoch_c7;
+    pos_c8   <= pos_c7;
+    theta_c8 <= next_theta_c7;
+    freq_c8  <= next_freq_c7;
+    real_c8  <= next_real_c7;
+    power_c8 <= next_power_c7;
+    m2_c8    <= next_m2_c7;
+    m4_c8    <= next_m4_c7;
+    soft_c8  <= soft_c7;
+  end
+
+  // stage c8: write back, lock and burst information
+
+  assign phase_we = run_c8;
+  assign phase_wdata = theta_c8;
+  assign track_we = run_c8;
+  assign track_wdata = {freq_c8, real_c8, power_c8, m2_c8, m4_c8};
+  assign info_re = run_c8 && (pos_c8 == HDR_LAST);
+
+  wire lock_c11;
+
+  rb_car_lock #(
+      .AVG_W  (AVG_W),
+      .POWER_W(POWER_W)
+  ) u_lock (
+      .clk       (clk),
+      .lk_real_i (real_c8),
+      .lk_power_i(power_c8),
+      .lk_thr_i  (rg_lock_thr_i),
+      .lk_lock_o (lock_c11)
+  );
+
+  reg                  run_c9;
+  reg [  RB_LCH_W-1:0] ch_c9;
+  reg [RB_EPOCH_W-1:0] epoch_c9;
+  reg [  RB_POS_W-1:0] pos_c9;
+  reg [     HM2_W-1:0] m2_c9;
+  reg [     HM4_W-1:0] m4_c9;
+  reg [   RB_MF_W-1:0] soft_c9;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_c9 <= 1'b0;
+    end else begin
+      run_c9 <= run_c8;
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_c9    <= ch_c8;
+    epoch_c9 <= epoch_c8;
+    pos_c9   <= pos_c8;
+    m2_c9    <= m2_c8;
+    m4_c9    <= m4_c8;
+    soft_c9  <= soft_c8;
+  end
+
+  wire [  RB_M2_W-1:0] info_m2_c9;
+  wire [  RB_M4_W-1:0] info_m4_c9;
+  wire [RB_TIME_W-1:0] info_time_c9;
+  wire [RB_FREQ_W-1:0] info_freq_c9;
+  wire [RB_BSEQ_W-1:0] info_bseq_c9;
+
+  assign {info_m2_c9, info_m4_c9, info_time_c9, info_freq_c9, info_bseq_c9} = info_rdata;
+
+  reg                  run_c10;
+  reg [  RB_LCH_W-1:0] ch_c10;
+  reg [RB_EPOCH_W-1:0] epoch_c10;
+  reg [  RB_POS_W-1:0] pos_c10;
+  reg [   RB_MF_W-1:0] soft_c10;
+  reg                  last_c10;
+  reg [   RB_M2_W-1:0] m2_c10;
+  reg [   RB_M4_W-1:0] m4_c10;
+  reg [ RB_TIME_W-1:0] time_c10;
+  reg [ RB_FREQ_W-1:0] freq_c10;
+  reg [ RB_BSEQ_W-1:0] bseq_c10;
+
+  // add the header moments to the UW moments
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_c10 <= 1'b0;
+    end else begin
+      run_c10 <= run_c9;
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_c10    <= ch_c9;
+    epoch_c10 <= epoch_c9;
+    pos_c10   <= pos_c9;
+    soft_c10  <= soft_c9;
+    last_c10  <= pos_c9 == HDR_LAST;
+    m2_c10    <= info_m2_c9 + {{(RB_M2_W - HM2_W) {1'b0}}, m2_c9};
+    m4_c10    <= info_m4_c9 + {{(RB_M4_W - HM4_W) {1'b0}}, m4_c9};
+    time_c10  <= info_time_c9;
+    freq_c10  <= info_freq_c9;
+    bseq_c10  <= info_bseq_c9;
+  end
+
+  // output stage c11
+
+  reg                  valid_c11;
+  reg [  RB_LCH_W-1:0] ch_c11;
+  reg [RB_EPOCH_W-1:0] epoch_c11;
+  reg [  RB_POS_W-1:0] pos_c11;
+  reg [   RB_MF_W-1:0] soft_c11;
+  reg [   RB_M2_W-1:0] m2_c11;
+  reg [   RB_M4_W-1:0] m4_c11;
+  reg [ RB_TIME_W-1:0] time_c11;
+  reg [ RB_FREQ_W-1:0] freq_c11;
+  reg [ RB_BSEQ_W-1:0] bseq_c11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c11 <= 1'b0;
+    end else begin
+      valid_c11 <= run_c10;
+    end
+  end
+
+  // give the burst information with the last header symbol only
+  always @(posedge clk) begin
+    ch_c11    <= ch_c10;
+    epoch_c11 <= epoch_c10;
+    pos_c11   <= pos_c10;
+    soft_c11  <= soft_c10;
+    m2_c11    <= last_c10 ? m2_c10 : {RB_M2_W{1'b0}};
+    m4_c11    <= last_c10 ? m4_c10 : {RB_M4_W{1'b0}};
+    time_c11  <= last_c10 ? time_c10 : {RB_TIME_W{1'b0}};
+    freq_c11  <= last_c10 ? freq_c10 : {RB_FREQ_W{1'b0}};
+    bseq_c11  <= last_c10 ? bseq_c10 : {RB_BSEQ_W{1'b0}};
+  end
+
+  assign cr_valid_o = valid_c11;
+  assign cr_ch_o    = ch_c11;
+  assign cr_epoch_o = epoch_c11;
+  assign cr_pos_o   = pos_c11;
+  assign cr_soft_o  = soft_c11;
+  assign cr_lock_o  = lock_c11;
+  assign cr_m2_o    = m2_c11;
+  assign cr_m4_o    = m4_c11;
+  assign cr_time_o  = time_c11;
+  assign cr_freq_o  = freq_c11;
+  assign cr_bseq_o  = bseq_c11;
 
 endmodule
