@@ -689,48 +689,105 @@ reference model. The registers below tune them for all channels.
      - reset
    * - ``DET_THR``
      - 15:0 threshold on abs(D) / E, unsigned with 12 fraction bits (below)
-     - 0x2800
+     - 0x3800
    * - ``HDR_THR``
      - 7:0 header quality q (below)
-     - 0x50
+     - 0x60
    * - ``TIM_LOOP``
      - 4:0 proportional shift, 12:8 integral shift, 20:16 clamp shift
-     - 0x000D0E06
+     - 0x000D130A
    * - ``CAR_LOOP``
      - 4:0 proportional shift, 12:8 integral shift, 31:16 frequency clamp in cycles per symbol
        with 16 fraction bits
-     - 0x08000C04
+     - 0x08000801
    * - ``AGC``
      - 15:0 target RMS of each rail at the AGC output, 20:16 update shift
      - 0x000C0200
    * - ``LOCK_THR``
      - 15:0 lock threshold on the lock detector ratio, unsigned with 16 fraction bits
-     - 0x8000
+     - 0x2000
+
+Scales
+   The loop gains below are defined on the matched-filter output y. The matched filter passes a
+   symbol's amplitude unchanged, so a noiseless burst at the AGC target (2·target² per sample)
+   gives on-time outputs of magnitude √2·target, 724 at the reset target. With noise, the AGC
+   holds signal and noise together at the target, and the symbol amplitude is smaller.
+
+AGC
+   The AGC holds the mean of I² + Q² at its output at 2·target² with a time constant of about
+   2^shift samples. Its gain starts at 1 when the channel is enabled and stays within 1/16 to 16.
+   The reference receiver updates the gain g after every sample to
+   g·(1 + 2^−shift·(1 − P/(2·target²))), where P is the output power of that sample.
 
 Detection
    For each matched-filter phase (on-time and mid) the detector forms four coherent segment sums
    P0 to P3 of 16 symbols each against the UW, D = P1·conj(P0) + P2·conj(P1) + P3·conj(P2), and
    the window power E, the sum of abs(y)^2 over the 64 symbols. A burst is declared when
-   abs(D) ≥ (``DET_THR`` / 4096)·E, at the largest abs(D)/E within two symbols after the first
-   crossing, over both phases.
+   abs(D) > (``DET_THR`` / 4096)·E. The UW's last symbol and the stronger phase are taken at the
+   largest abs(D) within two symbols after the first crossing, over both phases. The comparison
+   is strict, so a window of zeros never declares a burst.
 
 Header quality
    With the 32 header soft values s_j and the largest Hadamard coefficient magnitude C, the header
    is accepted when C^2 ≥ (q / 256)·32·Σ s_j^2.
 
 Timing loop
-   The second-order loop adds the Gardner error shifted right by the proportional shift to the
-   NCO step and accumulates the error shifted right by the integral shift into the integrator. The
-   integrator is clamped to plus or minus ``CH_STEP`` shifted right by the clamp shift (13 gives
-   122 ppm).
+   Once per symbol the loop forms the Gardner error e = Re((y_k − y_k−1)·conj(m_k)) from two
+   on-time outputs and the mid output m_k between them. A positive e means that the on-time
+   samples are late. With kp, ki and clamp the shifts of ``TIM_LOOP``, the integrator v
+   accumulates e·2^−(16+ki) and is clamped to ±2^−clamp (13 gives 122 ppm). Until the next symbol
+   the NCO step is ``CH_STEP``·(1 + v + e·2^−(16+kp)), so a larger step brings the interpolants
+   earlier. With a noiseless burst at the AGC target the proportional gain is about 2^(3−kp)
+   symbols of correction per symbol of timing error. At the reset values the loop has a noise
+   bandwidth B_L·T of about 0.0025 and a damping of about 1.
 
 Carrier loop
-   The same form, with the decision-directed Costas error, and the frequency integrator clamped to
-   plus or minus the frequency clamp.
+   The phase θ and the frequency f are in cycles with 16 fraction bits. They start at the first
+   header symbol from the detector's carrier phase and coarse frequency. With kp and ki the
+   shifts of ``CAR_LOOP``, the loop derotates each symbol y to z = y·exp(−j2πθ), forms the
+   decision-directed error e = sign(Re z)·Im z, sets f to f + e·2^−ki clamped to ± the frequency
+   clamp, and then θ to θ + f + e·2^−kp. At the reset values and a noiseless burst at the AGC
+   target the loop has a noise bandwidth B_L·T of about 0.01 and a damping of about 1.
 
 Lock
-   The lock detector averages I^2 − Q^2 and I^2 + Q^2 of the derotated symbols and reports lock
-   while their ratio is at least ``LOCK_THR`` / 65536.
+   From the first header symbol, the lock detector updates a = a + 2^−6·(I^2 − Q^2 − a) and
+   b = b + 2^−6·(I^2 + Q^2 − b) for every derotated symbol I + jQ, both starting from zero. The
+   channel is in lock while a ≥ (``LOCK_THR`` / 65536)·b. The record's lock bit is the state after
+   the first payload symbol, and a burst counts in ``LOCK_LOSS`` if the channel is out of lock
+   after any of its payload symbols.
+
+SNR estimate
+   The detector's M2 and M4 (sums of abs(y)^2 and abs(y)^4 over the UW window at the declaration)
+   and those of the 32 header symbols give the moments over 96 symbols. With S = sqrt(2·M2^2 − M4)
+   and N = M2 − S, both per symbol, the estimate is 10·log10(S/N).
+
+Baselines
+   The reference receiver low-pass filters each channel's samples ahead of the AGC, passing
+   0.675·Rs and stopping from 1.325·Rs, so that no noise folds onto the signal at two samples per
+   symbol. Without that filter a 1 Msym/s channel loses several dB. Es/N0 is the ratio of signal
+   power to noise power at the ideal matched filter, once per symbol, and Eb/N0 is Es/N0 divided
+   by the code rate. The baselines below were measured with the reset values.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - figure
+        - result
+        - target
+        - make target
+      * - Eb/N0 at 1% message error rate, rate 1/2, 4 Msym/s, ±1% carrier offset, random timing,
+          2,000 messages a point, every message sent counted
+        - 3.50 dB (3.34 dB counting only bursts whose header was accepted)
+        - RTL within 0.7 dB
+        - ``model-mer``
+      * - bursts found at Es/N0 2 dB, 1, 2.5 and 4 Msym/s, carrier offset uniform over ±1%
+        - 100% (1,500 of 1,500)
+        - at least 99%
+        - ``model-detect``
+      * - false bursts declared in 64 channel-ms of noise at 4 Msym/s
+        - 0 (largest abs(D)/E on noise 2.76)
+        - at most 2
+        - ``model-false``
 
 Timing bounds
 -------------
