@@ -34,23 +34,55 @@ def antialias_taps(symbol_rate, fs=chm.FS):
     return sps_signal.firwin(taps, (0.675 * symbol_rate + stop) / fs, window=("kaiser", beta))
 
 
+def cluster_peaks(log, spacing=8):
+    """Largest metric of each cluster of metric values."""
+    peaks = []
+    last = None
+    for j, r in log:
+        if last is not None and j - last <= spacing:
+            peaks[-1] = max(peaks[-1], r)
+        else:
+            peaks.append(r)
+        last = j
+    return np.array(peaks)
+
+
+def boxcar_taps(symbol_rate, fs=chm.FS):
+    """Two cascaded moving averages of about half a symbol, as a cheap alternative."""
+    length = max(1, int(round(fs / (2.0 * symbol_rate))))
+    box = np.ones(length) / length
+    taps = np.convolve(box, box)
+    if len(taps) % 2 == 0:
+        taps = np.convolve(taps, [0.5, 0.5])
+    return taps
+
+
+def lowpass_taps(symbol_rate, kind):
+    """Taps of the low-pass ahead of the AGC: 0 none, 1 FIR, 2 moving averages."""
+    if kind == 1:
+        return antialias_taps(symbol_rate)
+    if kind == 2:
+        return boxcar_taps(symbol_rate)
+    return None
+
+
 class RxParams:
     """Receiver settings in the units of the receiver parameter registers."""
 
     def __init__(self, **kw):
-        self.det_thr = 0x5000
-        self.hdr_q = 0x50
-        self.tim_kp = 9
-        self.tim_ki = 17
+        self.det_thr = 0x3800
+        self.hdr_q = 0x60
+        self.tim_kp = 10
+        self.tim_ki = 19
         self.tim_clamp = 13
         self.car_kp = 1
         self.car_ki = 8
         self.car_clamp = 0x0800
         self.agc_target = 512
         self.agc_shift = 12
-        self.lock_thr = 0x8000
-        self.lock_shift = 5
-        self.antialias = True
+        self.lock_thr = 0x2000
+        self.lock_shift = 6
+        self.antialias = 1
         self.seed_latency = 4
         self.uw = wf.UW_RESET
         self.punct23 = wf.PUNCT23_RESET
@@ -92,6 +124,7 @@ class BurstResult:
         self.snr_db = None
         self.lock = None
         self.lock_lost = False
+        self.lock_min = 1.0
         self.messages = []
         self.crc_pass = []
         self.check = []
@@ -112,8 +145,8 @@ class ChannelReceiver:
     # front end ---------------------------------------------------------
 
     def front_end(self, x):
-        if self.p.antialias:
-            taps = antialias_taps(self.symbol_rate)
+        taps = lowpass_taps(self.symbol_rate, self.p.antialias)
+        if taps is not None:
             x = np.convolve(x, taps)[len(taps) // 2:len(taps) // 2 + len(x)]
         return self.agc(x)
 
@@ -167,6 +200,7 @@ class ChannelReceiver:
         ratio = p.det_ratio
         i = 0
         history = []
+        metric_log = []
 
         while True:
             # interpolant i at input time t
@@ -217,6 +251,8 @@ class ChannelReceiver:
                     d = np.sum(segs[1:] * np.conj(segs[:-1]))
                     energy = float(np.sum(window.real ** 2 + window.imag ** 2))
                     r = abs(d) / energy if energy > 0 else 0.0
+                    if r > 1.0:
+                        metric_log.append((j, r))
                     if crossing is None and energy > 0 and abs(d) > ratio * energy:
                         crossing = j
                         pending = (r, j, d, segs, window)
@@ -243,15 +279,15 @@ class ChannelReceiver:
                     last_hdr = burst.uw_index + 2 * (wf.HDR_LEN)
                     if j >= last_hdr:
                         self.header(burst, y)
-                        if detect_only or not burst.header_ok:
+                        if not burst.header_ok:
                             armed = True
                             gate_until = j + 1
                         else:
                             burst.symbols = self.payload_symbols(burst)
                             burst.end_index = burst.uw_index + 2 * (wf.HDR_LEN + burst.symbols)
-                if (not armed and results and results[-1].header_ok and not detect_only
-                        and j >= results[-1].end_index):
-                    self.payload(results[-1], y)
+                if not armed and results and results[-1].header_ok and j >= results[-1].end_index:
+                    if not detect_only:
+                        self.payload(results[-1], y)
                     armed = True
                     gate_until = j + 1
 
@@ -262,6 +298,7 @@ class ChannelReceiver:
         self.y = y
         self.times = times
         self.history = history
+        self.noise_peaks = cluster_peaks(metric_log)
         return results
 
     # detector seeds ------------------------------------------------------
@@ -327,6 +364,8 @@ class ChannelReceiver:
             dot += lw * (z.real * z.real - z.imag * z.imag - dot)
             pw += lw * (z.real * z.real + z.imag * z.imag - pw)
             if lock_check:
+                ratio = dot / pw if pw > 0 else 0.0
+                burst.lock_min = min(burst.lock_min, ratio)
                 locked = dot >= thr * pw
                 if burst.lock is None:
                     burst.lock = locked

@@ -11,6 +11,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import galois  # noqa: E402
 
+import channel as chm  # noqa: E402
+import receiver as rx  # noqa: E402
 import viterbi  # noqa: E402
 import waveform as wf  # noqa: E402
 
@@ -137,12 +139,35 @@ def test_viterbi(rng):
                   "viterbi rate %d count %d" % (rate, count))
 
 
+def test_receiver(rng):
+    print("receiver: noiseless bursts through the signal model")
+    cfg = wf.CrcConfig()
+    for symbol_rate, rate, phase in ((1.0e6, wf.RATE_12, 0.3), (2.5e6, wf.RATE_23, 1.6),
+                                     (4.0e6, wf.RATE_34, -3.1)):
+        msgs = [wf.make_message(rng, cfg) for _ in range(2)]
+        burst = wf.Burst(msgs, rate=rate)
+        symbols = burst.symbols()
+        sps = chm.FS / symbol_rate
+        amplitude, _ = chm.levels(sps, None)
+        stream = np.zeros(int((len(symbols) + 120) * sps), dtype=complex)
+        chm.BurstPlacement(symbols, symbol_rate, 40.4 * sps, 50.0, 0.004, phase, amplitude).add_to(stream)
+        i, q = chm.quantize(stream)
+        results = rx.ChannelReceiver(symbol_rate).run(i + 1j * q)
+        check(len(results) == 1, "receiver finds one burst at %g Msym/s" % (symbol_rate / 1e6))
+        if results:
+            b = results[0]
+            check((b.rate, b.count) == (rate, 2), "receiver header at %g Msym/s" % (symbol_rate / 1e6))
+            check(b.messages == msgs and all(b.crc_pass),
+                  "receiver messages at %g Msym/s" % (symbol_rate / 1e6))
+
+
 def main():
     rng = np.random.default_rng(20261220)
     test_crc(rng)
     test_encoder(rng)
     test_header()
     test_viterbi(rng)
+    test_receiver(rng)
     if failures:
         print("model self-test FAILED: %d checks" % len(failures))
         return 1
