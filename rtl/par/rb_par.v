@@ -65,8 +65,8 @@ module rb_par (
   `include "rb_defs.vh"
 
   localparam OUT_DEPTH = 2;
-  localparam HELD_W = 2;
-  localparam BUSY_W = 2;
+  localparam HELD_W = $clog2(OUT_DEPTH + 1);
+  localparam BUSY_W = $clog2(OUT_DEPTH + 2);
   localparam CRC_W = 32;
   localparam COUNT_W = 3;
   localparam RATE_W = 2;
