@@ -3,6 +3,11 @@ rtl/common/rb_rst_sync.v
 rtl/common/rb_ram_1p.v
 rtl/common/rb_ram_1r1w.v
 rtl/lane/rb_ing.v
+rtl/lane/rb_tim_aaf.v
+rtl/lane/rb_tim_nco.v
+rtl/lane/rb_tim_farrow.v
+rtl/lane/rb_tim_mf.v
+rtl/lane/rb_tim_loop.v
 rtl/lane/rb_tim.v
 rtl/lane/rb_det_hist.v
 rtl/lane/rb_det_corr.v

@@ -6,4 +6,6 @@ dv/sva/rb_reg_chk.sv
 dv/sva/rb_det_chk.sv
 dv/sva/rb_car_chk.sv
 dv/sva/rb_hdr_chk.sv
+dv/sva/rb_ing_chk.sv
+dv/sva/rb_tim_chk.sv
 dv/sva/rb_bind.sv
