@@ -1,7 +1,7 @@
 // One-port RAM wrapper
 module rb_ram_1p #(
-    parameter DEPTH = 256,
-    parameter WIDTH = 32,
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 32,
     parameter ADDR_W = $clog2(DEPTH)
 ) (
     input  wire              clk,
@@ -39,14 +39,14 @@ module rb_ram_1p #(
       assign ram_rdata_o = rdata_q;
     end else begin : g_macro
       wire [BANKS*SLICES*MACRO_WIDTH-1:0] bank_rdata;
-      wire [  SLICES*MACRO_WIDTH-1:0] wdata_pad;
-      wire [ BANK_W-1:0] bank_sel;
+      wire [SLICES*MACRO_WIDTH-1:0] wdata_pad;
+      wire [BANK_W-1:0] bank_sel;
       wire [MACRO_ADDR_W-1:0] macro_addr;
-      reg  [ BANK_W-1:0] bank_sel_q;
-      wire [  SLICES*MACRO_WIDTH-1:0] rdata_mux;
+      reg [BANK_W-1:0] bank_sel_q;
+      wire [SLICES*MACRO_WIDTH-1:0] rdata_mux;
       genvar b, s;
 
-      assign wdata_pad = {{(SLICES * MACRO_WIDTH - WIDTH) {1'b0}}, ram_wdata_i};
+      assign wdata_pad  = {{(SLICES * MACRO_WIDTH - WIDTH) {1'b0}}, ram_wdata_i};
       assign macro_addr = ram_addr_i[MACRO_ADDR_W-1:0];
       if (BANKS > 1) begin : g_sel
         assign bank_sel = ram_addr_i[ADDR_W-1:MACRO_ADDR_W];
@@ -88,7 +88,11 @@ module rb_ram_1p #(
         end
       end
 
-      assign rdata_mux   = bank_rdata[bank_sel_q*SLICES*MACRO_WIDTH+:SLICES*MACRO_WIDTH];
+      if (BANKS > 1) begin : g_mux
+        assign rdata_mux = bank_rdata[bank_sel_q*SLICES*MACRO_WIDTH+:SLICES*MACRO_WIDTH];
+      end else begin : g_nomux
+        assign rdata_mux = bank_rdata;
+      end
       assign ram_rdata_o = rdata_mux[WIDTH-1:0];
     end
   endgenerate

@@ -1,7 +1,7 @@
 // One-read one-write RAM wrapper
 module rb_ram_1r1w #(
-    parameter DEPTH = 32,
-    parameter WIDTH = 64,
+    parameter DEPTH  = 32,
+    parameter WIDTH  = 64,
     parameter ADDR_W = $clog2(DEPTH)
 ) (
     input  wire              clk,
@@ -40,11 +40,11 @@ module rb_ram_1r1w #(
       assign ram_rdata_o = rdata_q;
     end else begin : g_macro
       wire [BANKS*SLICES*MACRO_WIDTH-1:0] bank_rdata;
-      wire [  SLICES*MACRO_WIDTH-1:0] wdata_pad;
-      wire [ BANK_W-1:0] rbank;
-      wire [ BANK_W-1:0] wbank;
-      reg  [ BANK_W-1:0] rbank_q;
-      wire [  SLICES*MACRO_WIDTH-1:0] rdata_mux;
+      wire [SLICES*MACRO_WIDTH-1:0] wdata_pad;
+      wire [BANK_W-1:0] rbank;
+      wire [BANK_W-1:0] wbank;
+      reg [BANK_W-1:0] rbank_q;
+      wire [SLICES*MACRO_WIDTH-1:0] rdata_mux;
       genvar b, s;
 
       assign wdata_pad = {{(SLICES * MACRO_WIDTH - WIDTH) {1'b0}}, ram_wdata_i};
@@ -109,7 +109,11 @@ module rb_ram_1r1w #(
         end
       end
 
-      assign rdata_mux   = bank_rdata[rbank_q*SLICES*MACRO_WIDTH+:SLICES*MACRO_WIDTH];
+      if (BANKS > 1) begin : g_mux
+        assign rdata_mux = bank_rdata[rbank_q*SLICES*MACRO_WIDTH+:SLICES*MACRO_WIDTH];
+      end else begin : g_nomux
+        assign rdata_mux = bank_rdata;
+      end
       assign ram_rdata_o = rdata_mux[WIDTH-1:0];
     end
   endgenerate
