@@ -42,8 +42,6 @@ module rb_ram_1p #(
       wire [SLICES*MACRO_WIDTH-1:0] wdata_pad;
       wire [BANK_W-1:0] bank_sel;
       wire [MACRO_ADDR_W-1:0] macro_addr;
-      reg [BANK_W-1:0] bank_sel_q;
-      wire [SLICES*MACRO_WIDTH-1:0] rdata_mux;
       genvar b, s;
 
       assign wdata_pad  = {{(SLICES * MACRO_WIDTH - WIDTH) {1'b0}}, ram_wdata_i};
@@ -52,13 +50,6 @@ module rb_ram_1p #(
         assign bank_sel = ram_addr_i[ADDR_W-1:MACRO_ADDR_W];
       end else begin : g_nosel
         assign bank_sel = 1'b0;
-      end
-
-      // remember the bank of the last read
-      always @(posedge clk) begin
-        if (ram_en_i && !ram_we_i) begin
-          bank_sel_q <= bank_sel;
-        end
       end
 
       for (b = 0; b < BANKS; b = b + 1) begin : g_bank
@@ -88,12 +79,27 @@ module rb_ram_1p #(
         end
       end
 
+      // Macro words wider than the array leave their top bits unread.
       if (BANKS > 1) begin : g_mux
-        assign rdata_mux = bank_rdata[bank_sel_q*SLICES*MACRO_WIDTH+:SLICES*MACRO_WIDTH];
+        reg [BANK_W-1:0] bank_sel_q;
+
+        // remember the bank of the last read
+        always @(posedge clk) begin
+          if (ram_en_i && !ram_we_i) begin
+            bank_sel_q <= bank_sel;
+          end
+        end
+
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SLICES*MACRO_WIDTH-1:0] rdata_mux = bank_rdata[bank_sel_q*SLICES*MACRO_WIDTH+:SLICES*MACRO_WIDTH];
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign ram_rdata_o = rdata_mux[WIDTH-1:0];
       end else begin : g_nomux
-        assign rdata_mux = bank_rdata;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SLICES*MACRO_WIDTH-1:0] rdata_mux = bank_rdata;
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign ram_rdata_o = rdata_mux[WIDTH-1:0];
       end
-      assign ram_rdata_o = rdata_mux[WIDTH-1:0];
     end
   endgenerate
 

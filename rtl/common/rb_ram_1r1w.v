@@ -43,8 +43,6 @@ module rb_ram_1r1w #(
       wire [SLICES*MACRO_WIDTH-1:0] wdata_pad;
       wire [BANK_W-1:0] rbank;
       wire [BANK_W-1:0] wbank;
-      reg [BANK_W-1:0] rbank_q;
-      wire [SLICES*MACRO_WIDTH-1:0] rdata_mux;
       genvar b, s;
 
       assign wdata_pad = {{(SLICES * MACRO_WIDTH - WIDTH) {1'b0}}, ram_wdata_i};
@@ -54,13 +52,6 @@ module rb_ram_1r1w #(
       end else begin : g_nosel
         assign rbank = 1'b0;
         assign wbank = 1'b0;
-      end
-
-      // remember the bank of the last read
-      always @(posedge clk) begin
-        if (ram_re_i) begin
-          rbank_q <= rbank;
-        end
       end
 
       for (b = 0; b < BANKS; b = b + 1) begin : g_bank
@@ -109,12 +100,27 @@ module rb_ram_1r1w #(
         end
       end
 
+      // Macro words wider than the array leave their top bits unread.
       if (BANKS > 1) begin : g_mux
-        assign rdata_mux = bank_rdata[rbank_q*SLICES*MACRO_WIDTH+:SLICES*MACRO_WIDTH];
+        reg [BANK_W-1:0] rbank_q;
+
+        // remember the bank of the last read
+        always @(posedge clk) begin
+          if (ram_re_i) begin
+            rbank_q <= rbank;
+          end
+        end
+
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SLICES*MACRO_WIDTH-1:0] rdata_mux = bank_rdata[rbank_q*SLICES*MACRO_WIDTH+:SLICES*MACRO_WIDTH];
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign ram_rdata_o = rdata_mux[WIDTH-1:0];
       end else begin : g_nomux
-        assign rdata_mux = bank_rdata;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SLICES*MACRO_WIDTH-1:0] rdata_mux = bank_rdata;
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign ram_rdata_o = rdata_mux[WIDTH-1:0];
       end
-      assign ram_rdata_o = rdata_mux[WIDTH-1:0];
     end
   endgenerate
 
