@@ -113,10 +113,12 @@ module rb_hdr #(
 
   // live items only: enabled channel of the current epoch
   function automatic alive;
+    input [RB_LANE_CH-1:0] enable;
+    input [RB_LANE_CH*RB_EPOCH_W-1:0] epochs;
     input [RB_LCH_W-1:0] ch;
     input [RB_EPOCH_W-1:0] epoch;
     begin
-      alive = rg_ch_enable_i[ch] && (rg_ch_epoch_i[ch*RB_EPOCH_W+:RB_EPOCH_W] == epoch);
+      alive = enable[ch] && (epochs[ch*RB_EPOCH_W+:RB_EPOCH_W] == epoch);
     end
   endfunction
 
@@ -164,24 +166,29 @@ module rb_hdr #(
     bseq_h0  <= cr_bseq_i;
   end
 
-  wire                    live_h0 = valid_h0 && alive(ch_h0, epoch_h0);
+  wire live_h0 = valid_h0 && alive(rg_ch_enable_i, rg_ch_epoch_i, ch_h0, epoch_h0);
 
   // per-channel pointers and flags
 
-  reg  [  RB_LANE_CH-1:0] first_q;
-  reg  [  RB_LANE_CH-1:0] busy_q;
-  reg  [  WORD_PTR_W-1:0] wptr_q                                       [0:RB_LANE_CH-1];
-  reg  [RB_BUF_PTR_W-1:0] free_q                                       [0:RB_LANE_CH-1];
-  reg  [    RB_TAG_W-1:0] tags_q                                       [0:RB_LANE_CH-1];
+  reg [RB_LANE_CH-1:0] first_q;
+  reg [RB_LANE_CH-1:0] busy_q;
+  reg [WORD_PTR_W-1:0] wptr_q[0:RB_LANE_CH-1];
+  reg [RB_BUF_PTR_W-1:0] free_q[0:RB_LANE_CH-1];
+  reg [RB_TAG_W-1:0] tags_q[0:RB_LANE_CH-1];
 
-  wire                    commit_h1;
-  wire [    RB_LCH_W-1:0] ch_h1_w;
-  wire                    burst_open_h1;
-  wire                    burst_close_h1;
-  wire                    word_commit_h1;
-  wire                    result_commit;
-  wire [    RB_LCH_W-1:0] result_ch;
-  wire                    result_ok;
+  wire commit_h1;
+  wire [RB_LCH_W-1:0] ch_h1_w;
+  wire burst_open_h1;
+  wire burst_close_h1;
+  wire word_commit_h1;
+  wire result_commit;
+  wire [RB_LCH_W-1:0] result_ch;
+  wire result_ok;
+
+  // A free pointer ahead of the write pointer can only be left over from the
+  // channel's previous enable, so it is ignored.
+  wire [RB_BUF_PTR_W-1:0] free_gap = {wptr_q[dc_free_ch_i], 2'b00} - dc_free_ptr_i;
+  wire free_take = dc_free_valid_i && (free_gap <= BUF_LIMIT);
 
   generate
     for (c = 0; c < RB_LANE_CH; c = c + 1) begin : g_channel
@@ -214,7 +221,7 @@ module rb_hdr #(
           if (here_h1 && word_commit_h1) begin
             wptr_q[c] <= wptr_q[c] + 1'b1;
           end
-          if (dc_free_valid_i && (dc_free_ch_i == c)) begin
+          if (free_take && (dc_free_ch_i == c)) begin
             free_q[c] <= dc_free_ptr_i;
           end
           if (here_result && result_ok) begin
@@ -355,7 +362,7 @@ module rb_hdr #(
   assign {row_time_h1, row_freq_h1, row_bseq_h1, row_values_h1} = row_rdata;
 
   // classify the item
-  wire commit_live_h1 = live_h1 && alive(ch_h1, epoch_h1);
+  wire commit_live_h1 = live_h1 && alive(rg_ch_enable_i, rg_ch_epoch_i, ch_h1, epoch_h1);
   wire pos_zero_h1 = pos_h1 == {RB_POS_W{1'b0}};
   wire pos_last_h1 = pos_h1 == POS_LAST_HDR;
   wire pos_first_h1 = pos_h1 == POS_FIRST_PAY;
@@ -540,7 +547,7 @@ module rb_hdr #(
   wire [  RB_EPOCH_W-1:0] result_epoch = snr_tag[RB_EPOCH_W-1:0];
 
   assign result_ch = snr_tag[ITEM_TAG_W-1:RB_EPOCH_W];
-  assign result_commit = snr_valid && alive(result_ch, result_epoch);
+  assign result_commit = snr_valid && alive(rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch);
   assign result_ok = result_pass && (result_rate != RB_RATE_RSVD);
 
   wire unused_fht = &{1'b0, fht_valid, fht_tag, len_decision[1:0]};
@@ -662,7 +669,7 @@ module rb_hdr #(
   // insert the soft value into its nibble
   wire [RB_BUF_WORD_W-1:0] filled_h2 = word_h2 |
       ({{(RB_BUF_WORD_W - RB_SOFT_W) {1'b0}}, soft_value_h2} << {slot_h2, 2'b00});
-  wire live_h2 = alive(ch_h2, epoch_h2);
+  wire live_h2 = alive(rg_ch_enable_i, rg_ch_epoch_i, ch_h2, epoch_h2);
 
   assign ctx_we = commit_h2 && live_h2;
   assign ctx_wdata = {
@@ -740,7 +747,7 @@ module rb_hdr #(
     if (!rst_n) begin
       tk_valid_h4 <= 1'b0;
     end else begin
-      tk_valid_h4 <= ticket_h3 && alive(wr_ch_h3, epoch_h3);
+      tk_valid_h4 <= ticket_h3 && alive(rg_ch_enable_i, rg_ch_epoch_i, wr_ch_h3, epoch_h3);
     end
   end
 
@@ -779,7 +786,9 @@ module rb_hdr #(
   wire event_overflow = event_pipe[EVENT_STAGE][EVENT_W-1];
   wire [RB_LCH_W-1:0] event_ch = event_pipe[EVENT_STAGE][RB_EPOCH_W+:RB_LCH_W];
   wire [RB_EPOCH_W-1:0] event_epoch = event_pipe[EVENT_STAGE][RB_EPOCH_W-1:0];
-  wire event_live = event_valid_pipe[EVENT_STAGE] && alive(event_ch, event_epoch);
+  wire event_live = event_valid_pipe[EVENT_STAGE] && alive(
+      rg_ch_enable_i, rg_ch_epoch_i, event_ch, event_epoch
+  );
   wire unused_event = &{1'b0, event_pipe[EVENT_STAGE][EVENT_W-2]};
 
   reg arm_valid_q;
@@ -839,7 +848,8 @@ module rb_hdr #(
         if (!rst_n) begin
           busy_out_q[c] <= 1'b0;
         end else begin
-          busy_out_q[c] <= rg_ch_enable_i[c] && (busy_q[c] || (unfreed >= WORD_STEPS));
+          busy_out_q[c] <= rg_ch_enable_i[c] && !rg_ch_start_i[c] &&
+              (busy_q[c] || (unfreed >= WORD_STEPS));
         end
       end
     end

@@ -51,7 +51,8 @@ module rb_hdr_log2 #(
   wire [STEP_W-1:0] step_s2 = entry_s2[BASE_W+:STEP_W];
   wire [BASE_W-1:0] base_s2 = entry_s2[BASE_W-1:0];
   wire [STEP_W+INDEX_W-1:0] slope_s2 = step_s2 * mantissa_s2[INDEX_W-1:0];
-  wire [  BASE_W-1:0] frac_s2 = base_s2 + {{(BASE_W - STEP_W) {1'b0}}, slope_s2[STEP_W+INDEX_W-1:INDEX_W]};
+  wire [  BASE_W-1:0] frac_s2 = base_s2 +
+      {{(BASE_W - STEP_W) {1'b0}}, slope_s2[STEP_W+INDEX_W-1:INDEX_W]};
   reg [INT_W+FRAC_W-1:0] log_s3;
 
   always @(posedge clk) begin

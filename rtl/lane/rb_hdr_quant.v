@@ -32,7 +32,8 @@ module rb_hdr_quant (
   // round half up, shift and saturate, so the levels stay symmetric
   wire [WIDE_W-1:0] half_s1 = (shift_s1 == {SHIFT_W{1'b0}}) ? {WIDE_W{1'b0}} :
       ({{(WIDE_W - 1) {1'b0}}, 1'b1} << (shift_s1 - 1'b1));
-  wire [WIDE_W-1:0] rounded_s1 = ({{(WIDE_W - PRODUCT_W) {1'b0}}, product_s1} + half_s1) >> shift_s1;
+  wire [WIDE_W-1:0] rounded_s1 =
+      ({{(WIDE_W - PRODUCT_W) {1'b0}}, product_s1} + half_s1) >> shift_s1;
   wire [RB_SOFT_W-2:0] level_s1 = (rounded_s1 > {{(WIDE_W - RB_SOFT_W + 1) {1'b0}}, SOFT_MAX}) ?
       SOFT_MAX : rounded_s1[RB_SOFT_W-2:0];
 

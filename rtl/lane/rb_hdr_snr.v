@@ -238,7 +238,8 @@ module rb_hdr_snr #(
   // scale as an 8-bit mantissa and a right shift
   wire [MANT_W:0] mant_round_n18 = {1'b0, scale_mant_n18} +
       {{(MANT_W - MANT_OUT_W) {1'b0}}, 1'b1, {(MANT_W - MANT_OUT_W - 1) {1'b0}}};
-  wire signed [9:0] shift_n18 = MANT_POINT - {{2{scale_int_n18[SCALE_LOG_W-FRAC_W-1]}}, scale_int_n18};
+  wire signed [9:0] shift_n18 =
+      MANT_POINT - {{2{scale_int_n18[SCALE_LOG_W-FRAC_W-1]}}, scale_int_n18};
   reg [MANT_OUT_W-1:0] mant_n19;
   reg [SHIFT_W-1:0] shift_n19;
 
