@@ -695,7 +695,7 @@ reference model. The registers below tune them for all channels.
      - 0x60
    * - ``TIM_LOOP``
      - 4:0 proportional shift, 12:8 integral shift, 20:16 clamp shift
-     - 0x000D130A
+     - 0x000D1007
    * - ``CAR_LOOP``
      - 4:0 proportional shift, 12:8 integral shift, 31:16 frequency clamp in cycles per symbol
        with 16 fraction bits
@@ -708,16 +708,24 @@ reference model. The registers below tune them for all channels.
      - 0x2000
 
 Scales
-   The loop gains below are defined on the matched-filter output y. The matched filter passes a
-   symbol's amplitude unchanged, so a noiseless burst at the AGC target (2·target² per sample)
-   gives on-time outputs of magnitude √2·target, 724 at the reset target. With noise, the AGC
-   holds signal and noise together at the target, and the symbol amplitude is smaller.
+   The loop gains below are defined on the matched-filter output y, in the units of its 12-bit
+   rails. A noiseless symbol at the AGC target gives an on-time output of magnitude 2·target
+   (1024 at the reset target). With noise, the AGC holds signal and noise together at the target,
+   and the symbol amplitude is smaller.
 
 AGC
-   The AGC holds the mean of I² + Q² at its output at 2·target² with a time constant of about
-   2^shift samples. Its gain starts at 1 when the channel is enabled and stays within 1/16 to 16.
-   The reference receiver updates the gain g after every sample to
-   g·(1 + 2^−shift·(1 − P/(2·target²))), where P is the output power of that sample.
+   The AGC of each channel works on the input samples, ahead of the timing unit's anti-alias
+   filter. It keeps its gain as a base-2 logarithm G with 20 fraction bits, from 0 when the channel
+   is enabled and clamped to −4 up to but not including 6. For every sample of power
+   P = I² + Q² (after the gain) it adds (2·target² − P) shifted right by the update shift to G.
+   At the reset values the time constant is about 5,900 samples.
+
+Anti-alias filter
+   Ahead of the interpolator every channel passes a 15-tap symmetric low-pass filter at the input
+   rate, with a DC gain of 1, so that no noise folds onto the signal at two samples per symbol.
+   The filter set is chosen by ``CH_STEP`` bits 31:24: below 0x40 (1 to 1.41 Msym/s), 0x40 to
+   0x5A (up to 2 Msym/s), 0x5B to 0x7F (up to 2.81 Msym/s) and 0x80 and above (up to 4 Msym/s),
+   with −3 dB points of 1.12, 1.54, 2.00 and 2.76 MHz.
 
 Detection
    For each matched-filter phase (on-time and mid) the detector forms four coherent segment sums
@@ -732,13 +740,13 @@ Header quality
    is accepted when C^2 ≥ (q / 256)·32·Σ s_j^2.
 
 Timing loop
-   Once per symbol the loop forms the Gardner error e = Re((y_k − y_k−1)·conj(m_k)) from two
-   on-time outputs and the mid output m_k between them. A positive e means that the on-time
-   samples are late. With kp, ki and clamp the shifts of ``TIM_LOOP``, the integrator v
-   accumulates e·2^−(16+ki) and is clamped to ±2^−clamp (13 gives 122 ppm). Until the next symbol
-   the NCO step is ``CH_STEP``·(1 + v + e·2^−(16+kp)), so a larger step brings the interpolants
-   earlier. With a noiseless burst at the AGC target the proportional gain is about 2^(3−kp)
-   symbols of correction per symbol of timing error. At the reset values the loop has a noise
+   Once per symbol the loop forms the Gardner error e = I_m·(I_k+1 − I_k) + Q_m·(Q_k+1 − Q_k) from
+   two on-time outputs and the mid output m between them. With kp, ki and clamp the shifts of
+   ``TIM_LOOP``, it forms u = e·``CH_STEP``[31:16]·2^−4, adds u shifted right by ki to the
+   integrator v, clamps v to ± (``CH_STEP`` shifted right by clamp), and sets the NCO step to
+   ``CH_STEP`` + v + u shifted right by kp, kept within ±1/4 of ``CH_STEP``. A larger step brings
+   the interpolants earlier. The clamp shift of 13 gives 122 ppm. The loop skips the one update
+   whose outputs straddle a timing seed's move. At the reset values the loop has a noise
    bandwidth B_L·T of about 0.0025 and a damping of about 1.
 
 Carrier loop
