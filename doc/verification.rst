@@ -27,7 +27,7 @@ the record checker.
    * - ``rb_axi_mem``
      - AXI4 write subordinate with random ``awready`` and ``wready``, a settable write response
        latency, an error response on a chosen write, and reset with the block
-   * - ``rb_rec_chk``
+   * - ``rb_ring_chk``
      - reads ``expected.txt`` and checks every record read from the ring
    * - ``rb_tb_pkg``
      - file parsing, the specification's CRC and the record layout

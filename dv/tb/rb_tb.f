@@ -5,5 +5,5 @@ dv/tb/rb_tb_pkg.sv
 dv/tb/rb_axis_src.sv
 dv/tb/rb_apb_master.sv
 dv/tb/rb_axi_mem.sv
-dv/tb/rb_rec_chk.sv
+dv/tb/rb_ring_chk.sv
 dv/tb/rb_tb.sv

@@ -184,7 +184,7 @@ module rb_tb;
       .bready (m_axi_bready)
   );
 
-  rb_rec_chk u_chk ();
+  rb_ring_chk u_chk ();
 
   // clock and cycle count
   initial begin

@@ -1,5 +1,5 @@
 // Ring record checker
-module rb_rec_chk
+module rb_ring_chk
   import rb_tb_pkg::*;
 ();
 
