@@ -17,6 +17,11 @@ module rb_hdr_chk #(
     input logic [         4:0] res_take_ch,
     input logic                res_event,
     input logic                pay_event,
+    input logic                decoder_valid,
+    input logic                snr_valid,
+    input logic                pay_step,
+    input logic [         2:0] pay_phase,
+    input logic [        15:0] pay_mask,
     // soft-buffer traffic
     input logic                wr_valid,
     input logic [         4:0] wr_ch,
@@ -148,6 +153,17 @@ module rb_hdr_chk #(
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) !(res_event && pay_event))
   else $error("hdr: header and payload events in one clock");
+
+  // the Hadamard decoder and the SNR path deliver a header's results in one clock
+  a_result_align :
+  assert property (@(posedge clk) disable iff (!rst_n) decoder_valid == snr_valid)
+  else $error("hdr: decoder and SNR results out of step");
+
+  // every step of a burst's pattern keeps at least one of its two bits
+  a_step_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pay_step |-> pay_mask[{pay_phase, 1'b0}] || pay_mask[{pay_phase, 1'b1}])
+  else $error("hdr: puncturing pattern with a step that keeps no bit");
 
   a_arm_payload :
   assert property (@(posedge clk) disable iff (!rst_n) arm_valid && !res_post |-> arm_abort)

@@ -176,8 +176,9 @@ module rb_hdr #(
   reg [RB_BUF_PTR_W-1:0] free_q[0:RB_LANE_CH-1];
   reg [RB_TAG_W-1:0] tags_q[0:RB_LANE_CH-1];
 
+  reg [RB_LCH_W-1:0] ch_h1;
+  reg [RB_LCH_W-1:0] ch_h2;
   wire commit_h1;
-  wire [RB_LCH_W-1:0] ch_h1_w;
   wire burst_open_h1;
   wire burst_close_h1;
   wire word_commit_h1;
@@ -192,7 +193,7 @@ module rb_hdr #(
 
   generate
     for (c = 0; c < RB_LANE_CH; c = c + 1) begin : g_channel
-      wire here_h1 = commit_h1 && (ch_h1_w == c);
+      wire here_h1 = commit_h1 && (ch_h1 == c);
       wire here_result = result_commit && (result_ch == c);
 
       // Enabling the channel restarts its pointers and burst tags at zero.
@@ -244,8 +245,6 @@ module rb_hdr #(
   reg  [RB_LCH_W-1:0] res_waddr;
   reg  [   RES_W-1:0] res_wdata;
   wire [   RES_W-1:0] res_rdata;
-  reg  [RB_LCH_W-1:0] ch_h1;
-  reg  [RB_LCH_W-1:0] ch_h2;
 
   // burst state, read in h0 and written in h2
   rb_ram_1r1w #(
@@ -446,7 +445,6 @@ module rb_hdr #(
       header_h1 ? energy_h1 + square_wide_h1 : energy_h1;
 
   assign commit_h1 = commit_live_h1;
-  assign ch_h1_w = ch_h1;
   assign burst_open_h1 = pos_zero_h1;
   assign burst_close_h1 = ((state_h1 == ST_WAIT) && !pos_zero_h1 && !begin_h1) ||
       (payload_h1 && (finish_h1 || (word_done_h1 && full_h1)));
@@ -470,24 +468,19 @@ module rb_hdr #(
 
   // header decoder and SNR, shared by the lane
 
-  wire                  fht_valid;
-  wire [ITEM_TAG_W-1:0] fht_tag;
-  wire [   INDEX_W-1:0] fht_index;
-  wire                  fht_negative;
-  wire                  fht_pass;
+  wire               fht_valid;
+  wire [INDEX_W-1:0] fht_index;
+  wire               fht_negative;
+  wire               fht_pass;
 
-  rb_hdr_fht #(
-      .TAG_W(ITEM_TAG_W)
-  ) u_fht (
+  rb_hdr_fht u_fht (
       .clk          (clk),
       .rst_n        (rst_n),
       .fh_valid_i   (launch_h1),
-      .fh_tag_i     ({ch_h1, epoch_h1}),
       .fh_values_i  ({soft_h1, row_values_h1}),
       .fh_energy_i  (energy_h1 + square_wide_h1),
       .fh_thr_i     (rg_hdr_thr_i),
       .fh_valid_o   (fht_valid),
-      .fh_tag_o     (fht_tag),
       .fh_index_o   (fht_index),
       .fh_negative_o(fht_negative),
       .fh_pass_o    (fht_pass)
@@ -516,22 +509,38 @@ module rb_hdr #(
   );
 
   // hold the decoded fields until the payload length and SNR are ready
-  reg [INDEX_W+1:0] decision_pipe[1:FHT_HOLD+LEN_LATENCY];
+  localparam DECISION_W = INDEX_W + 2;
+  localparam DECISION_PASS = 0;
+  localparam DECISION_SPARE = 1;
+  localparam DECISION_RATE_LSB = 2;
+  localparam DECISION_COUNT_LSB = 4;
+  localparam DECISION_DEPTH = FHT_HOLD + LEN_LATENCY;
+
+  reg [DECISION_W-1:0] decision_pipe[1:DECISION_DEPTH];
+  reg [DECISION_DEPTH:1] decision_valid_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_valid_pipe <= {DECISION_DEPTH{1'b0}};
+    end else begin
+      decision_valid_pipe <= {decision_valid_pipe[DECISION_DEPTH-1:1], fht_valid};
+    end
+  end
 
   always @(posedge clk) begin
     decision_pipe[1] <= {fht_index, fht_negative, fht_pass};
-    for (k = 2; k <= FHT_HOLD + LEN_LATENCY; k = k + 1) begin
+    for (k = 2; k <= DECISION_DEPTH; k = k + 1) begin
       decision_pipe[k] <= decision_pipe[k-1];
     end
   end
 
-  wire [ INDEX_W+1:0] len_decision = decision_pipe[FHT_HOLD];
-  wire [RB_POS_W-1:0] payload_len;
+  wire [DECISION_W-1:0] len_decision = decision_pipe[FHT_HOLD];
+  wire [  RB_POS_W-1:0] payload_len;
 
   rb_hdr_len u_len (
       .clk         (clk),
-      .ln_rate_i   (len_decision[3:2]),
-      .ln_count_i  (len_decision[6:4]),
+      .ln_rate_i   (len_decision[DECISION_RATE_LSB+:2]),
+      .ln_count_i  (len_decision[DECISION_COUNT_LSB+:RB_MSG_IDX_W]),
       .ln_punct23_i(rg_punct23_i),
       .ln_punct34_i(rg_punct34_i),
       .ln_len_o    (payload_len)
@@ -539,18 +548,22 @@ module rb_hdr #(
 
   // result stage
 
-  wire [     INDEX_W+1:0] decision = decision_pipe[FHT_HOLD+LEN_LATENCY];
-  wire [             1:0] result_rate = decision[3:2];
-  wire [RB_MSG_IDX_W-1:0] result_count = decision[6:4];
-  wire                    result_spare = decision[1];
-  wire                    result_pass = decision[0];
-  wire [  RB_EPOCH_W-1:0] result_epoch = snr_tag[RB_EPOCH_W-1:0];
+  // The decoder and the SNR path have fixed latencies, so their results meet here.
+  wire [DECISION_W-1:0] decision = decision_pipe[DECISION_DEPTH];
+  wire decision_valid = decision_valid_pipe[DECISION_DEPTH];
+  wire [1:0] result_rate = decision[DECISION_RATE_LSB+:2];
+  wire [RB_MSG_IDX_W-1:0] result_count = decision[DECISION_COUNT_LSB+:RB_MSG_IDX_W];
+  wire result_spare = decision[DECISION_SPARE];
+  wire result_pass = decision[DECISION_PASS];
+  wire [RB_EPOCH_W-1:0] result_epoch = snr_tag[RB_EPOCH_W-1:0];
 
   assign result_ch = snr_tag[ITEM_TAG_W-1:RB_EPOCH_W];
-  assign result_commit = snr_valid && alive(rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch);
+  assign result_commit = snr_valid && decision_valid && alive(
+      rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch
+  );
   assign result_ok = result_pass && (result_rate != RB_RATE_RSVD);
 
-  wire unused_fht = &{1'b0, fht_valid, fht_tag, len_decision[1:0]};
+  wire unused_decision = &{1'b0, len_decision[DECISION_SPARE:DECISION_PASS]};
 
   // write the result for the first payload symbol
   always @(posedge clk or negedge rst_n) begin

@@ -1,19 +1,15 @@
 // Header Hadamard decoder
-module rb_hdr_fht #(
-    parameter TAG_W = 8
-) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             fh_valid_i,
-    input  wire [TAG_W-1:0] fh_tag_i,
-    input  wire [    383:0] fh_values_i,
-    input  wire [     27:0] fh_energy_i,
-    input  wire [      7:0] fh_thr_i,
-    output wire             fh_valid_o,
-    output wire [TAG_W-1:0] fh_tag_o,
-    output wire [      4:0] fh_index_o,
-    output wire             fh_negative_o,
-    output wire             fh_pass_o
+module rb_hdr_fht (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         fh_valid_i,
+    input  wire [383:0] fh_values_i,
+    input  wire [ 27:0] fh_energy_i,
+    input  wire [  7:0] fh_thr_i,
+    output wire         fh_valid_o,
+    output wire [  4:0] fh_index_o,
+    output wire         fh_negative_o,
+    output wire         fh_pass_o
 );
 
   localparam POINTS = 32;
@@ -28,9 +24,8 @@ module rb_hdr_fht #(
   localparam BOUND_W = ENERGY_W + THR_W;
   localparam DEPTH = 11;
 
-  // carry valid, tag and energy beside the datapath
+  // carry valid and energy beside the datapath
   reg [DEPTH-1:0] valid_pipe;
-  reg [TAG_W-1:0] tag_pipe[1:DEPTH];
   reg [ENERGY_W-1:0] energy_pipe[1:9];
   integer k;
 
@@ -43,11 +38,7 @@ module rb_hdr_fht #(
   end
 
   always @(posedge clk) begin
-    tag_pipe[1]    <= fh_tag_i;
     energy_pipe[1] <= fh_energy_i;
-    for (k = 2; k <= DEPTH; k = k + 1) begin
-      tag_pipe[k] <= tag_pipe[k-1];
-    end
     for (k = 2; k <= 9; k = k + 1) begin
       energy_pipe[k] <= energy_pipe[k-1];
     end
@@ -185,7 +176,6 @@ module rb_hdr_fht #(
   end
 
   assign fh_valid_o    = valid_pipe[DEPTH-1];
-  assign fh_tag_o      = tag_pipe[DEPTH];
   assign fh_index_o    = decision11[INDEX_W:1];
   assign fh_negative_o = decision11[0];
   assign fh_pass_o     = pass11;
