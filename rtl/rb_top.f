@@ -28,6 +28,7 @@ rtl/lane/rb_hdr_len.v
 rtl/lane/rb_hdr_quant.v
 rtl/lane/rb_hdr_dpct.v
 rtl/lane/rb_hdr.v
+rtl/lane/rb_sbuf_queue.v
 rtl/lane/rb_sbuf.v
 rtl/lane/rb_lane.v
 rtl/dec/rb_dec.v
@@ -37,6 +38,11 @@ rtl/par/rb_par_info.v
 rtl/par/rb_par_alarm.v
 rtl/par/rb_par_fifo.v
 rtl/par/rb_par.v
+rtl/rec/rb_rec_build.v
+rtl/rec/rb_rec_queue.v
+rtl/rec/rb_rec_drop.v
+rtl/rec/rb_rec_adm.v
+rtl/rec/rb_rec_axi.v
 rtl/rec/rb_rec.v
 rtl/reg/rb_reg_fifo.v
 rtl/reg/rb_reg_evq.v

@@ -287,3 +287,55 @@ bind rb_tim rb_tim_chk u_tim_chk (
     .int_we      (u_loop.int_we),
     .int_waddr   (u_loop.int_waddr)
 );
+
+bind rb_rec rb_rec_sva_chk u_rec_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pa_valid     (pa_valid_i),
+    .pa_ready     (pa_ready_o),
+    .awid         (m_axi_awid),
+    .awaddr       (m_axi_awaddr),
+    .awlen        (m_axi_awlen),
+    .awsize       (m_axi_awsize),
+    .awburst      (m_axi_awburst),
+    .awcache      (m_axi_awcache),
+    .awprot       (m_axi_awprot),
+    .awvalid      (m_axi_awvalid),
+    .awready      (m_axi_awready),
+    .wdata        (m_axi_wdata),
+    .wstrb        (m_axi_wstrb),
+    .wlast        (m_axi_wlast),
+    .wvalid       (m_axi_wvalid),
+    .wready       (m_axi_wready),
+    .bresp_fail   (m_axi_bresp[1]),
+    .bvalid       (m_axi_bvalid),
+    .bready       (m_axi_bready),
+    .ring_idle    (rc_ring_idle_o),
+    .launch       (launch),
+    .stopped      (stopped),
+    .stop_proc    (stop_proc_q),
+    .head_valid   (q_valid),
+    .head_killed  (q_killed),
+    .push         (push),
+    .queue_full   (q_full),
+    .reserved     (u_adm.reserved_q),
+    .retire_count (u_adm.retire_count),
+    .return_count (u_adm.return_count),
+    .in_fire      (u_adm.in_fire),
+    .drop_pending (u_drop.pending_q),
+    .drop_add     (drop_add)
+);
+
+bind rb_sbuf rb_sbuf_chk u_sbuf_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sp_wr_valid(sp_wr_valid_i),
+    .sp_tk_valid(sp_tk_valid_i),
+    .dc_rd_req  (dc_rd_req_i),
+    .sb_rd_gnt  (sb_rd_gnt_o),
+    .sb_rd_valid(sb_rd_valid_o),
+    .sb_tk_valid(sb_tk_valid_o),
+    .ram_write  (head_write),
+    .queue_level(u_queue.level_q),
+    .queue_pop  (head_valid)
+);

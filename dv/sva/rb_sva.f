@@ -8,4 +8,6 @@ dv/sva/rb_car_chk.sv
 dv/sva/rb_hdr_chk.sv
 dv/sva/rb_ing_chk.sv
 dv/sva/rb_tim_chk.sv
+dv/sva/rb_rec_chk.sv
+dv/sva/rb_sbuf_chk.sv
 dv/sva/rb_bind.sv
