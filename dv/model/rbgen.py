@@ -29,9 +29,36 @@ REG_RING_BASE_LO = 0x0060
 REG_RING_BASE_HI = 0x0064
 REG_RING_SIZE = 0x0068
 REG_RING_CTRL = 0x006C
+REG_RING_RSVD = 0x007C
+REG_IRQ_STATUS = 0x0080
 REG_IRQ_ENABLE = 0x0084
+REG_LANE_ERR = 0x0090
+REG_AXI_ERR = 0x0094
 REG_CH_BASE = 0x1000
+REG_ST_BASE = 0x2000
 ID_VALUE = 0x52420100
+CLOCK_MHZ = 360.0
+LINES_PER_US = CLOCK_MHZ
+
+# statistics counters, by index
+ST_DETECTED, ST_NO_HEADER, ST_RESERVED, ST_MESSAGES, ST_CRC_FAIL, ST_BIT_ERRORS, ST_DROPPED, \
+    ST_ABORTED, ST_OVERFLOW = range(9)
+
+# interrupt causes
+IRQ_LANE = 1 << 1
+IRQ_HEADER = 1 << 2
+IRQ_OVERFLOW = 1 << 3
+IRQ_DROP = 1 << 4
+IRQ_AXI = 1 << 5
+
+# presence of an expected burst
+PRESENCE = {"required": 0, "all_or_none": 1, "prefix": 2}
+
+# parameters passed to params.txt as they are
+TB_PARAMS = ("gaps", "b_latency", "b_jitter", "axi_error", "reset_line", "min_found", "poll_clocks",
+             "watchdog_clocks", "incomplete_counters", "min_incomplete", "early_samples",
+             "dump_channel", "min_full_clocks")
+
 RECEIVER_REGS = {"DET_THR": 0x018, "HDR_THR": 0x01C, "TIM_LOOP": 0x020, "CAR_LOOP": 0x024,
                  "AGC": 0x028, "LOCK_THR": 0x02C}
 
@@ -76,20 +103,59 @@ def crc_config(spec):
                         bool(spec.get("reflect", 0)))
 
 
+def expand_load(load, seed):
+    """Channels of a load description: the same bursts on a range of channels, each channel
+    starting after its own lead-in drawn uniformly from lead_in_us. only keeps some channels
+    with the lead-ins they have in the whole set."""
+    rng = np.random.default_rng([seed, 1000])
+    rate = float(load["symbol_rate"])
+    low, high = load["lead_in_us"]
+    channels = []
+    for c in range(int(load["first"]), int(load["last"]) + 1):
+        lead = float(rng.uniform(low, high))
+        burst = {"messages": int(load["messages"]), "rate": load["rate"],
+                 "timing": load.get("timing", "random"), "phase_deg": "random",
+                 "freq": load.get("freq", 0)}
+        channels.append({"channel": c, "symbol_rate": rate, "lead_in_symbols": lead * rate,
+                         "bursts": [dict(burst) for _ in range(int(load["bursts"]))]})
+    if "only" in load:
+        channels = [ch for ch in channels if ch["channel"] in load["only"]]
+    return channels
+
+
+def line_of(us):
+    """Lane line at a time in microseconds after the lanes start, one line a clock."""
+    return int(round(float(us) * LINES_PER_US))
+
+
 class Case:
     def __init__(self, spec, name):
         self.spec = dict(DEFAULTS)
         self.spec.update(spec)
         self.name = name
-        self.rng = np.random.default_rng(number(self.spec.get("seed", 1)))
+        self.seed = number(self.spec.get("seed", 1))
+        if "load" in self.spec:
+            self.spec["channels"] = self.spec.get("channels", []) + expand_load(self.spec["load"],
+                                                                                self.seed)
+        self.rng = np.random.default_rng(self.seed)
+        self.per_channel_rng = self.spec.get("rng", "shared") == "per_channel"
         self.crc = crc_config(self.spec.get("crc"))
         self.uw = number(self.spec.get("uw", wf.UW_RESET))
         self.punct23 = number(self.spec.get("punct23", wf.PUNCT23_RESET))
         self.punct34 = number(self.spec.get("punct34", wf.PUNCT34_RESET))
         self.noiseless = bool(self.spec.get("noiseless", False))
+        self.latency_lines = line_of(self.spec["latency_us"])
         self.streams = {}
         self.records = []
         self.burst_log = []
+        self.bursts = []
+        self.actions = []
+        self.foreign = [0, 0]
+        self.has_windows = bool(self.spec.get("optional_windows"))
+        timed = self.has_windows or self.spec.get("actions") or self.spec.get("foreign")
+        if timed or "reconfigure" in json.dumps(self.spec["channels"]):
+            if self.spec["order"] != "round_robin":
+                raise SystemExit("case %s: timed events need the round_robin order" % self.name)
 
     def esn0(self, chan):
         if self.noiseless:
@@ -100,17 +166,15 @@ class Case:
                              % (self.name, chan["channel"]))
         return float(value)
 
-    def build_channel(self, chan):
-        c = int(chan["channel"])
-        rate_sym = float(chan["symbol_rate"]) * 1e6
-        nominal_sps = chm.FS / rate_sym
-        amplitude, noise = chm.levels(nominal_sps, self.esn0(chan))
-        rng = self.rng
+    def line(self, c, sample):
+        """Lane line of a channel's sample in round-robin order."""
+        return 32 * int(sample) + c % 32
 
-        # place bursts one after another
+    def place(self, c, rng, bursts, rate_sym, amplitude, time, seq, enable):
+        """Place a list of bursts from a start time; returns the placements and their info."""
+        nominal_sps = chm.FS / rate_sym
         placements = []
-        time = chan.get("lead_in_symbols", self.spec["lead_in_symbols"]) * nominal_sps
-        for seq, b in enumerate(chan["bursts"]):
+        for b in bursts:
             count = int(b.get("messages", 1))
             rate = wf.RATE_NAMES[b.get("rate", "1/2")]
             spare = int(b.get("spare", 0))
@@ -120,15 +184,25 @@ class Case:
                 flip = None
                 if m in corrupt:
                     flip = int(rng.integers(0, wf.MSG_BITS))
+                if "fill" in b:
+                    covered = [int(b["fill"])] * (wf.MSG_BITS - self.crc.degree)
+                    bits = covered + wf.int_to_bits(wf.crc_value(covered, self.crc),
+                                                    self.crc.degree)
+                    if flip is not None:
+                        bits[flip] ^= 1
+                    messages.append(bits)
+                    continue
                 messages.append(wf.make_message(rng, self.crc, flip))
             burst = wf.Burst(messages, rate=rate, spare=spare, uw=self.uw,
                              punct23=self.punct23, punct34=self.punct34)
+            if rate == wf.RATE_NONE:
+                burst.garbage = wf.garbage_header(rng)
             symbols = burst.symbols()
             timing = draw(b.get("timing", "random"), rng, 0.0, 1.0)
             ppm = draw(b.get("ppm", 0), rng, -100.0, 100.0)
             freq = draw(b.get("freq", 0), rng, -0.01, 0.01)
             phase_deg = draw(b.get("phase_deg", "random"), rng, -180.0, 180.0)
-            if seq > 0:
+            if placements:
                 guard = int(b.get("guard_symbols", self.spec["guard_symbols"]))
                 time = placements[-1].last_centre() + (guard + 1) * nominal_sps
             placement = chm.BurstPlacement(symbols, rate_sym, time + timing * nominal_sps, ppm, freq,
@@ -136,22 +210,173 @@ class Case:
             placements.append(placement)
             self.burst_log.append((c, seq, count, rate, spare, ppm, freq, phase_deg, timing,
                                    placement.start, placement.last_centre()))
-            if rate != wf.RATE_RSVD:
-                for m, bits in enumerate(messages):
-                    passed, _ = wf.check_message(bits, self.crc)
-                    self.records.append({"channel": c, "seq": seq, "index": m, "count": count,
-                                         "rate": rate, "spare": spare, "bits": bits,
-                                         "pass": int(passed), "last": placement.last_centre()})
+            # first chunk ready: 320 steps, or the whole payload of a one-message burst
+            steps = min(wf.MSG_BITS + 64, wf.payload_steps(count))
+            kept = int(np.count_nonzero(wf.keep_mask(max(rate, 0) if rate != wf.RATE_RSVD else 0,
+                                                     steps, self.punct23, self.punct34)))
+            first_record = placement.centre(min(wf.UW_LEN + wf.HDR_LEN + kept, len(symbols) - 1))
+            self.bursts.append({"channel": c, "seq": seq, "enable": enable, "count": count,
+                                "first_record": self.line(c, first_record),
+                                "rate": rate, "spare": spare, "messages": messages,
+                                "bad": len(corrupt),
+                                "first": self.line(c, placement.start),
+                                "last": self.line(c, placement.last_centre()),
+                                "placement": placement,
+                                "presence": PRESENCE[b.get("presence", "required")]})
+            seq += 1
             time = placement.last_centre()
+        return placements, time, seq
+
+    def build_channel(self, chan):
+        c = int(chan["channel"])
+        rate_sym = float(chan["symbol_rate"]) * 1e6
+        nominal_sps = chm.FS / rate_sym
+        amplitude, noise = chm.levels(nominal_sps, self.esn0(chan))
+        rng = np.random.default_rng([self.seed, c]) if self.per_channel_rng else self.rng
+
+        # place bursts one after another
+        time = chan.get("lead_in_symbols", self.spec["lead_in_symbols"]) * nominal_sps
+        placements, time, seq = self.place(c, rng, chan["bursts"], rate_sym, amplitude, time, 0, 0)
+
+        # disable in a burst, then enable at another symbol rate
+        reconf = chan.get("reconfigure")
+        if reconf is not None:
+            placements, time = self.reconfigure(c, chan, reconf, rng, placements, time)
 
         # build the sample stream
-        length = int(math.ceil(time + self.spec["tail_symbols"] * nominal_sps))
+        length = int(math.ceil(time + self.spec["tail_symbols"] * chm.FS / self.last_rate))
         stream = np.zeros(length, dtype=complex)
         for p in placements:
             p.add_to(stream)
         chm.add_noise(stream, rng, noise)
         self.streams[c] = chm.quantize(stream)
         return rate_sym
+
+    def reconfigure(self, c, chan, reconf, rng, placements, time):
+        own = [b for b in self.bursts if b["channel"] == c]
+        cut = own[int(reconf["burst"])]
+        if cut is not own[-1]:
+            raise SystemExit("case %s: channel %d is disabled in a burst that is not its last"
+                             % (self.name, c))
+        p = cut["placement"]
+        if "at_symbol" in reconf:
+            sample = p.centre(float(reconf["at_symbol"]))
+        else:
+            sample = p.start + float(reconf["fraction"]) * (p.last_centre() - p.start)
+        disable = self.line(c, sample)
+        for b in own:
+            if b["last"] + self.latency_lines >= disable:
+                b["presence"] = PRESENCE["prefix"]
+        self.aborts[c] = [b for b in own if b["presence"] == PRESENCE["prefix"]]
+
+        # new bursts after a quiet stretch, with burst sequence numbers from 0
+        new_rate = float(reconf["symbol_rate"]) * 1e6
+        amplitude, _ = chm.levels(chm.FS / new_rate, self.esn0(chan))
+        start = sample + float(reconf["lead_in_us"]) * chm.FS / 1e6
+        if start <= time + 64 * chm.FS / new_rate:
+            raise SystemExit("case %s: channel %d starts again before its old burst has ended"
+                             % (self.name, c))
+        more, time, _ = self.place(c, rng, reconf["bursts"], new_rate, amplitude, start, 0, 1)
+        self.last_rate = new_rate
+        base = REG_CH_BASE + 16 * c
+        self.actions += [(disable, "W %04X %08X" % (base, 0)),
+                         (disable, "P %04X %08X %08X" % (base + 12, 1, 1)),
+                         (disable, "E %d" % c),
+                         (disable, "W %04X %08X" % (base + 4, ch_step(new_rate))),
+                         (disable, "W %04X %08X" % (base, 1))]
+        return placements + more, time
+
+    def apply_windows(self):
+        """Mark the bursts that a timed event may drop, by the case's windows."""
+        for w in self.spec.get("optional_windows", []):
+            low = line_of(w["from_us"])
+            high = line_of(w["to_us"])
+            margin = line_of(w.get("margin_us", 0))
+            presence = PRESENCE[w.get("presence", "all_or_none")]
+            for b in self.bursts:
+                if "channels" in w and b["channel"] not in w["channels"]:
+                    continue
+                begin, end = b["first"], b["last"]
+                if w.get("on") == "first_record":
+                    begin = end = b["first_record"]
+                if begin <= high and end + margin >= low:
+                    b["presence"] = max(b["presence"], presence)
+
+    def timed_actions(self):
+        for a in self.spec.get("actions", []):
+            self.actions.append((line_of(a["at_us"]), a["op"]))
+
+    def add_foreign(self, lane_lines):
+        """Put samples for the other lane's channels into empty slots."""
+        for f in self.spec.get("foreign", []):
+            lane = int(f["lane"])
+            channel = int(f["channel"])
+            if channel // 32 == lane:
+                raise SystemExit("case %s: channel %d belongs to lane %d" % (self.name, channel, lane))
+            lines = lane_lines[lane]
+            for us in f["at_us"]:
+                n = line_of(us)
+                while n < len(lines) and lines[n] != "-":
+                    n += 1
+                if n >= len(lines):
+                    raise SystemExit("case %s: no empty slot after %s us in lane %d"
+                                     % (self.name, us, lane))
+                i, q = (int(v) for v in self.rng.integers(-2048, 2048, 2))
+                lines[n] = "%d %d %d" % (channel, i, q)
+                self.foreign[lane] += 1
+
+    def final_lines(self):
+        """Counter and status checks at the end of the run."""
+        ops = []
+
+        def check(addr, mask, value, comment=None):
+            if comment:
+                ops.append("# " + comment)
+            ops.append("R %04X %08X %08X" % (addr, mask, value & 0xFFFFFFFF))
+
+        handled = set(int(k) for k in
+                      str(self.spec.get("tb", {}).get("incomplete_counters", "")).split(",") if k)
+        irq_mask = IRQ_LANE | IRQ_HEADER | IRQ_AXI
+        irq_value = IRQ_AXI if "axi_error" in self.spec.get("tb", {}) else 0
+        if not handled & {ST_OVERFLOW, ST_ABORTED}:
+            irq_mask |= IRQ_OVERFLOW
+        if ST_DROPPED not in handled and "axi_error" not in self.spec.get("tb", {}) \
+                and not any(a["op"].startswith("S") for a in self.spec.get("actions", [])):
+            irq_mask |= IRQ_DROP
+        for c in sorted(set(b["channel"] for b in self.bursts)):
+            own = [b for b in self.bursts if b["channel"] == c]
+            loose = any(b["presence"] for b in own)
+            decoded = [b for b in own if b["rate"] not in (wf.RATE_RSVD, wf.RATE_NONE)]
+            base = REG_ST_BASE + 64 * c
+            ops.append("# channel %d" % c)
+            check(base + 4 * ST_DETECTED, 0xFFFFFFFF, len(own))
+            check(base + 4 * ST_NO_HEADER, 0xFFFFFFFF,
+                  sum(b["rate"] == wf.RATE_NONE for b in own))
+            check(base + 4 * ST_RESERVED, 0xFFFFFFFF,
+                  sum(b["rate"] == wf.RATE_RSVD for b in own))
+            if not loose:
+                check(base + 4 * ST_MESSAGES, 0xFFFFFFFF, sum(b["count"] for b in decoded))
+                check(base + 4 * ST_CRC_FAIL, 0xFFFFFFFF, sum(b["bad"] for b in decoded))
+                if self.noiseless:
+                    check(base + 4 * ST_BIT_ERRORS, 0xFFFFFFFF, 0)
+            for k in (ST_DROPPED, ST_ABORTED, ST_OVERFLOW):
+                if k in handled and loose:
+                    continue
+                value = 0
+                if k == ST_ABORTED and c in self.aborts:
+                    if len(self.aborts[c]) != 1:
+                        continue
+                    value = 1
+                check(base + 4 * k, 0xFFFFFFFF, value)
+        if any(b["rate"] in (wf.RATE_RSVD, wf.RATE_NONE) for b in self.bursts):
+            irq_value |= IRQ_HEADER
+        if self.foreign[0] or self.foreign[1]:
+            irq_value |= IRQ_LANE
+        ops.append("# global")
+        check(REG_LANE_ERR, 0xFFFFFFFF, self.foreign[0] | (self.foreign[1] << 16))
+        check(REG_RING_RSVD, 0xFFFF, 0)
+        check(REG_IRQ_STATUS, irq_mask, irq_value)
+        return ops
 
     def setup_lines(self, rates):
         ops = ["P %04X %08X %08X" % (REG_STATUS, 1, 1),
@@ -183,8 +408,12 @@ class Case:
 
     def write(self, outdir):
         rates = {}
+        self.aborts = {}
         for chan in self.spec["channels"]:
+            self.last_rate = float(chan["symbol_rate"]) * 1e6
             rates[int(chan["channel"])] = self.build_channel(chan)
+        self.apply_windows()
+        self.timed_actions()
         os.makedirs(outdir, exist_ok=True)
 
         # lane files
@@ -192,8 +421,11 @@ class Case:
         lane_lines = {}
         for lane in (0, 1):
             lines, lane_index = chm.lane_schedule(lane, self.streams, self.spec["order"], self.rng)
-            lane_lines[lane] = len(lines)
+            lane_lines[lane] = lines
             index.update(lane_index)
+        self.add_foreign(lane_lines)
+        for lane in (0, 1):
+            lines = lane_lines[lane]
             with open(os.path.join(outdir, "lane%d.txt" % lane), "w") as out:
                 out.write("\n".join(lines))
                 if lines:
@@ -204,7 +436,19 @@ class Case:
             out.write("\n".join(self.setup_lines(rates)) + "\n")
 
         # expected records in per-channel order
-        self.records.sort(key=lambda r: (r["channel"], r["seq"], r["index"]))
+        for b in self.bursts:
+            if b["rate"] in (wf.RATE_RSVD, wf.RATE_NONE):
+                continue
+            for m, bits in enumerate(b["messages"]):
+                passed, _ = wf.check_message(bits, self.crc)
+                self.records.append({"channel": b["channel"], "seq": b["seq"], "index": m,
+                                     "count": b["count"], "rate": b["rate"],
+                                     "spare": b["spare"],
+                                     "bits": bits, "pass": int(passed),
+                                     "last": b["placement"].last_centre(),
+                                     "presence": b["presence"], "enable": b["enable"]})
+        self.records.sort(key=lambda r: (r["channel"], r["enable"], r["seq"], r["index"]))
+        extended = any(r["presence"] or r["enable"] for r in self.records)
         with open(os.path.join(outdir, "expected.txt"), "w") as out:
             out.write("# generated by dv/model/rbgen.py from %s, do not edit\n" % self.name)
             out.write("# crc degree %d poly %X init %X xorout %X reflect %d\n"
@@ -213,14 +457,27 @@ class Case:
             for entry in self.burst_log:
                 out.write("# burst ch %d seq %d count %d rate %d spare %d ppm %.2f freq %.5f "
                           "phase %.2f deg timing %.3f first %.2f last %.2f\n" % entry)
-            out.write("# channel burst_seq index count rate spare bits crc_pass last_line\n")
+            out.write("# channel burst_seq index count rate spare bits crc_pass last_line%s\n"
+                      % (" presence enable" if extended else ""))
             for r in self.records:
                 sample = int(math.floor(r["last"])) + 1
                 line = int(index[r["channel"]][sample])
-                out.write("%d %d %d %d %d %d %s %d %d\n" % (
+                out.write("%d %d %d %d %d %d %s %d %d" % (
                     r["channel"], r["seq"], r["index"], r["count"], r["rate"], r["spare"],
                     wf.bits_to_hex(r["bits"]), r["pass"], line))
+                out.write(" %d %d\n" % (r["presence"], r["enable"]) if extended else "\n")
         print("  expected.txt: %d records" % len(self.records))
+
+        # timed actions in lane 0 line order, stable for one line
+        if self.actions:
+            self.actions.sort(key=lambda a: a[0])
+            with open(os.path.join(outdir, "actions.txt"), "w") as out:
+                for line, op in self.actions:
+                    out.write("%d %s\n" % (line, op))
+            print("  actions.txt: %d actions" % len(self.actions))
+        if self.spec.get("counters"):
+            with open(os.path.join(outdir, "final.txt"), "w") as out:
+                out.write("\n".join(self.final_lines()) + "\n")
 
         exact = self.spec.get("exact", 1 if self.noiseless else 0)
         params = [("exact", int(exact)),
@@ -230,7 +487,11 @@ class Case:
                   ("ring_size", number(self.spec["ring_size"])),
                   ("tail_clocks", self.spec["tail_clocks"]),
                   ("records", len(self.records)),
-                  ("seed", number(self.spec.get("seed", 1)))]
+                  ("seed", self.seed)]
+        for key, value in sorted(self.spec.get("tb", {}).items()):
+            if key not in TB_PARAMS:
+                raise SystemExit("case %s: unknown testbench parameter %s" % (self.name, key))
+            params.append((key, value))
         with open(os.path.join(outdir, "params.txt"), "w") as out:
             for key, value in params:
                 out.write("%s %s\n" % (key, value))

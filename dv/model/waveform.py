@@ -16,7 +16,9 @@ RATE_12 = 0
 RATE_23 = 1
 RATE_34 = 2
 RATE_RSVD = 3
-RATE_NAMES = {"1/2": RATE_12, "2/3": RATE_23, "3/4": RATE_34, "rsvd": RATE_RSVD}
+RATE_NONE = -1
+RATE_NAMES = {"1/2": RATE_12, "2/3": RATE_23, "3/4": RATE_34, "rsvd": RATE_RSVD,
+              "none": RATE_NONE}
 
 G0 = 0o171
 G1 = 0o133
@@ -188,12 +190,18 @@ class Burst:
             raise ValueError("message count %d outside 1..8" % self.count)
         self.rate = rate
         self.spare = spare
+        self.garbage = None
         self.uw = uw
         self.punct23 = punct23
         self.punct34 = punct34
 
     def header(self):
         return header_bits(self.rate, self.count, self.spare)
+
+    def header_symbols(self):
+        if self.rate == RATE_NONE:
+            return 1.0 - 2.0 * np.array(self.garbage, dtype=float)
+        return 1.0 - 2.0 * np.array(header_codeword(self.header()), dtype=float)
 
     def payload_bits(self):
         bits = []
@@ -209,11 +217,18 @@ class Burst:
 
     def symbols(self):
         """Burst symbols: UW, header, punctured payload (bit 0 as +1)."""
-        hdr = np.array(header_codeword(self.header()), dtype=float)
-        parts = [uw_symbols(self.uw), 1.0 - 2.0 * hdr]
-        if self.rate != RATE_RSVD:
+        parts = [uw_symbols(self.uw), self.header_symbols()]
+        if self.rate not in (RATE_RSVD, RATE_NONE):
             parts.append(1.0 - 2.0 * self.coded().astype(float))
         return np.concatenate(parts)
+
+
+def garbage_header(rng, limit=12):
+    """32 header bits far from every RM(1,5) codeword: no Hadamard coefficient above limit."""
+    while True:
+        bits = [int(b) for b in rng.integers(0, 2, HDR_LEN)]
+        if np.max(np.abs(hadamard(1.0 - 2.0 * np.array(bits, dtype=float)))) <= limit:
+            return bits
 
 
 def hadamard(values):

@@ -131,6 +131,29 @@ module rb_apb_master
     end
   endtask
 
+  // Run one operation given as words: W, P, R or D; returns 0 for anything else.
+  task automatic run_op(input string words[$], output bit parsed);
+    bit [255:0] address;
+    bit [255:0] first;
+    bit [255:0] second;
+    longint clocks;
+    parsed = 0;
+    if (words[0] == "W" && words.size() == 3) begin
+      parsed = parse_hex(words[1], address) > 0 && parse_hex(words[2], first) > 0 &&
+        address[255:16] == 0 && first[255:32] == 0;
+      if (parsed) write(16'(address), 32'(first));
+    end else if ((words[0] == "P" || words[0] == "R") && words.size() == 4) begin
+      parsed = parse_hex(words[1], address) > 0 && parse_hex(words[2], first) > 0 &&
+        parse_hex(words[3], second) > 0 && address[255:16] == 0 && first[255:32] == 0 &&
+        second[255:32] == 0;
+      if (parsed && words[0] == "P") poll(16'(address), 32'(first), 32'(second));
+      if (parsed && words[0] == "R") check(16'(address), 32'(first), 32'(second));
+    end else if (words[0] == "D" && words.size() == 2) begin
+      parsed = parse_dec(words[1], clocks) && clocks >= 0 && clocks < 64'h8000_0000;
+      if (parsed) repeat (int'(clocks)) @(posedge clk);
+    end
+  endtask
+
   // Run a file of APB operations; any line that is not an operation is an error.
   task automatic run_file(input string path, output bit ok);
     int fd;
@@ -150,29 +173,11 @@ module rb_apb_master
     while ($fgets(
         line, fd
     ) != 0) begin
-      bit [255:0] address;
-      bit [255:0] first;
-      bit [255:0] second;
-      longint clocks;
       bit parsed;
       number++;
       if (is_blank_or_comment(line)) continue;
       split_words(line, words);
-      parsed = 0;
-      if (words[0] == "W" && words.size() == 3) begin
-        parsed = parse_hex(words[1], address) > 0 && parse_hex(words[2], first) > 0 &&
-            address[255:16] == 0 && first[255:32] == 0;
-        if (parsed) write(16'(address), 32'(first));
-      end else if ((words[0] == "P" || words[0] == "R") && words.size() == 4) begin
-        parsed = parse_hex(words[1], address) > 0 && parse_hex(words[2], first) > 0 &&
-            parse_hex(words[3], second) > 0 && address[255:16] == 0 && first[255:32] == 0 &&
-            second[255:32] == 0;
-        if (parsed && words[0] == "P") poll(16'(address), 32'(first), 32'(second));
-        if (parsed && words[0] == "R") check(16'(address), 32'(first), 32'(second));
-      end else if (words[0] == "D" && words.size() == 2) begin
-        parsed = parse_dec(words[1], clocks) && clocks >= 0 && clocks < 64'h8000_0000;
-        if (parsed) repeat (int'(clocks)) @(posedge clk);
-      end
+      run_op(words, parsed);
       if (!parsed) begin
         $display("ERROR: %s line %0d cannot be parsed: %s", path, number, line);
         ok = 0;

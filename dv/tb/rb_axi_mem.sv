@@ -57,6 +57,7 @@ module rb_axi_mem
   int                  error_write = -1;
   bit          [ 39:0] ring_base = '0;
   int                  ring_size = 0;
+  longint              stall_until = -1;
 
   // stored records and the clock of their write response
   bit          [511:0] records                [bit   [39:0]];
@@ -165,6 +166,22 @@ module rb_axi_mem
     unread[slot] = 0;
   endfunction
 
+  // Start the slot order again for a ring that software restarted. Nothing may be in flight.
+  function automatic void restart();
+    if (aw_queue.size() + w_queue.size() + b_queue.size() > 0) begin
+      $display("ERROR: axi: ring restarted with %0d addresses, %0d beats and %0d responses pending",
+               aw_queue.size(), w_queue.size(), b_queue.size());
+      errors++;
+    end
+    next_slot = 0;
+    unread.delete();
+    records.delete();
+    response_clock.delete();
+    error_response_at = -1;
+    failed_slot = -1;
+    later_okay = 0;
+  endfunction
+
   // Tell whether a slot holds a completed record.
   function automatic bit has_record(input bit [39:0] address);
     return records.exists(address);
@@ -241,9 +258,9 @@ module rb_axi_mem
 
       // Draw the ready signals for the next edge.
       random_state = next_random(random_state);
-      awready <= (random_state % 100 >= $unsigned(aw_backpressure));
+      awready <= (random_state % 100 >= $unsigned(aw_backpressure)) && cycle >= stall_until;
       random_state = next_random(random_state);
-      wready <= (random_state % 100 >= $unsigned(w_backpressure));
+      wready <= (random_state % 100 >= $unsigned(w_backpressure)) && cycle >= stall_until;
     end
   end
 

@@ -22,6 +22,13 @@ module rb_axis_src
   // clock at which each line was accepted, or passed for an empty slot
   longint             accept_clock        [];
 
+  // last acceptance of each channel, for the spacing rule
+  localparam int Spacing = 32;
+  longint             last_accept         [64];
+  int                 spacing_errors = 0;
+  int                 stalls = 0;
+  longint             early_first_accept = -1;
+
   int unsigned        random_state = 1;
   int                 gap_percent = 0;
   int                 stall_limit = 20000;
@@ -31,6 +38,7 @@ module rb_axis_src
   bit                 stop_request = 0;
 
   initial begin
+    restart_spacing();
     tvalid = 1'b0;
     tdata  = '0;
     tuser  = '0;
@@ -92,6 +100,65 @@ module rb_axis_src
     $display("lane %0d: %0d lines from %s", LANE, line_valid.size(), path);
   endtask
 
+  // Forget the spacing history, for a new pass after reset.
+  function automatic void restart_spacing();
+    foreach (last_accept[c]) last_accept[c] = -1;
+  endfunction
+
+  // Check that tready was low only where the spacing rule requires it. Samples of the other
+  // lane's channels are left out, because the rule says nothing about them.
+  function automatic void check_spacing(input int channel, input longint presented,
+                                        input longint accepted, input int line);
+    longint previous;
+    if (channel / Spacing != LANE) return;
+    previous = last_accept[channel];
+    if (accepted != presented) stalls++;
+    if (previous >= 0 && accepted - previous < longint'(Spacing)) begin
+      spacing_errors++;
+      if (spacing_errors <= 5) begin
+        $display("ERROR: lane %0d: line %0d of channel %0d accepted %0d clocks after the previous one",
+                 LANE, line, channel, accepted - previous);
+      end
+      errors++;
+    end
+    if ((previous < 0 || presented - previous >= longint'(Spacing)) && accepted != presented) begin
+      spacing_errors++;
+      if (spacing_errors <= 5) begin
+        $display("ERROR: lane %0d: line %0d of channel %0d held %0d clocks with the spacing met",
+                 LANE, line, channel, accepted - presented);
+      end
+      errors++;
+    end
+    last_accept[channel] = accepted;
+  endfunction
+
+  // Present samples of this lane's channels in turn from the first clock, while they are
+  // still disabled, to exercise the lane in the first clocks after reset.
+  task automatic play_early(input int count);
+    longint presented;
+    for (int n = 0; n < count; n++) begin
+      int channel;
+      channel = LANE * Spacing + n % Spacing;
+      tvalid <= 1'b1;
+      tdata  <= {4'h0, 12'(n * 37), 4'h0, 12'(-n * 53)};
+      tuser  <= 8'(channel);
+      presented = -1;
+      do begin
+        @(posedge clk);
+        if (presented < 0) presented = cycle;
+      end while (!(tready && rst_n) && cycle - presented < longint'(stall_limit));
+      if (!(tready && rst_n)) begin
+        $display("ERROR: lane %0d: early sample %0d not accepted within %0d clocks", LANE, n,
+                 stall_limit);
+        errors++;
+        break;
+      end
+      if (n == 0) early_first_accept = cycle;
+      check_spacing(channel, presented, cycle, -1 - n);
+    end
+    tvalid <= 1'b0;
+  endtask
+
   function automatic longint line_count();
     return longint'(line_valid.size());
   endfunction
@@ -99,6 +166,7 @@ module rb_axis_src
   // Present every line in turn and hold each sample until it is accepted.
   task automatic play();
     int idle_clocks;
+    longint presented_clock;
     lines_done = 0;
     for (int n = 0; n < line_valid.size(); n++) begin
       if (stop_request) break;
@@ -129,6 +197,7 @@ module rb_axis_src
       do begin
         @(posedge clk);
         idle_clocks++;
+        if (idle_clocks == 1) presented_clock = cycle;
         if (idle_clocks == stall_limit) begin
           $display("ERROR: lane %0d: line %0d not accepted within %0d clocks", LANE, n,
                    stall_limit);
@@ -137,6 +206,7 @@ module rb_axis_src
       end while (!(tready && rst_n) && !stop_request);
       if (!(tready && rst_n)) break;
       accept_clock[n] = cycle;
+      check_spacing(int'(line_channel[n]), presented_clock, cycle, n);
       samples++;
       lines_done = n + 1;
     end

@@ -28,6 +28,16 @@ module rb_ring_chk
   int              open_spare               [Channels];
   longint unsigned open_time                [Channels];
   bit              seen                     [Channels];
+  int              open_presence            [Channels];
+
+  // enable number of each channel, and a burst that a ring restart ended
+  int              channel_enable           [Channels];
+  bit              closed                   [Channels];
+  int              closed_seq               [Channels];
+
+  // records of one channel written to a file, for comparison between runs
+  int              dump_channel = -1;
+  int              dump_fd = 0;
 
   int              errors = 0;
   int              records = 0;
@@ -65,15 +75,17 @@ module rb_ring_chk
         line, fd
     ) != 0) begin
       expected_t entry;
-      longint value[9];
+      longint value[11];
       bit [255:0] message;
       bit parsed;
       number++;
       if (is_blank_or_comment(line)) continue;
       split_words(line, words);
-      parsed = (words.size() == 9);
+      parsed = (words.size() == 9 || words.size() == 11);
+      value[9] = 0;
+      value[10] = 0;
       if (parsed) begin
-        for (int k = 0; k < 9; k++) begin
+        for (int k = 0; k < words.size(); k++) begin
           if (k == 6) parsed &= parse_hex(words[k], message) == 64;
           else parsed &= parse_dec(words[k], value[k]);
         end
@@ -82,7 +94,8 @@ module rb_ring_chk
         parsed = value[0] >= 0 && value[0] < longint'(Channels) && value[1] >= 0 && value[1] < 65536
             && value[3] >= 1 && value[3] <= 8 && value[2] >= 0 && value[2] < value[3]
             && value[4] >= 0 && value[4] <= 2 && value[5] >= 0 && value[5] <= 1
-            && value[7] >= 0 && value[7] <= 1 && value[8] >= 0;
+            && value[7] >= 0 && value[7] <= 1 && value[8] >= 0 && value[9] >= 0 && value[9] <= 2
+            && value[10] >= 0;
       end
       if (!parsed) begin
         fail($sformatf("%s line %0d cannot be parsed: %s", path, number, line));
@@ -98,6 +111,8 @@ module rb_ring_chk
       entry.message = message;
       entry.crc_pass = int'(value[7]);
       entry.last_line = value[8];
+      entry.presence = int'(value[9]);
+      entry.enable = int'(value[10]);
       entry.file_line = number;
       expected_all.push_back(entry);
       found.push_back(1'b0);
@@ -121,6 +136,8 @@ module rb_ring_chk
     foreach (open[c]) begin
       open[c] = 0;
       seen[c] = 0;
+      closed[c] = 0;
+      channel_enable[c] = 0;
     end
     next_record_seq = 0;
     records = 0;
@@ -223,6 +240,14 @@ module rb_ring_chk
   function automatic void check_burst(input record_fields_t got);
     int c;
     c = got.channel;
+    if (closed[c] && got.burst_seq == closed_seq[c]) begin
+      fail($sformatf(
+           "channel %0d burst %0d index %0d written after the ring restart that ended its burst",
+           c,
+           got.burst_seq,
+           got.index
+           ));
+    end
     if (open[c] && got.burst_seq == open_seq[c]) begin
       if (got.index != open_next[c] || got.count != open_count[c] || got.rate != open_rate[c]
           || got.spare != open_spare[c] || got.station_time != open_time[c]) begin
@@ -243,7 +268,8 @@ module rb_ring_chk
              ));
       end
     end else begin
-      if (open[c] && open_next[c] != open_count[c] && !stop_allowed) begin
+      if (open[c] && open_next[c] != open_count[c] && !stop_allowed
+          && open_presence[c] != PresencePrefix) begin
         fail($sformatf(
              "channel %0d burst %0d ended after %0d of %0d records",
              c,
@@ -273,6 +299,11 @@ module rb_ring_chk
   // Find the expected record that a record answers.
   function automatic int match(input record_fields_t got, input int slot);
     if (exact) begin
+      // Pass over bursts that may be missing, up to the record's own burst.
+      while (pending[got.channel].size() > 0 && pending[got.channel][0].presence != PresenceRequired
+             && pending[got.channel][0].burst_seq != got.burst_seq) begin
+        void'(pending[got.channel].pop_front());
+      end
       if (pending[got.channel].size() == 0) begin
         fail($sformatf(
              "channel %0d record %0d in slot %0d, burst %0d index %0d, is not expected",
@@ -288,10 +319,12 @@ module rb_ring_chk
         void'(pending[got.channel].pop_front());
         return -1;
       end
+      open_presence[got.channel] = pending[got.channel][0].presence;
       void'(pending[got.channel].pop_front());
     end
     foreach (expected_all[n]) begin
-      if (!found[n] && expected_all[n].channel == got.channel && (exact ? same(
+      if (!found[n] && expected_all[n].channel == got.channel
+          && expected_all[n].enable == channel_enable[got.channel] && (exact ? same(
               got, expected_all[n], 0
           ) : got.message == expected_all[n].message)) begin
         found[n] = 1;
@@ -312,6 +345,12 @@ module rb_ring_chk
     records++;
     check_fields(got, time_base + response_at);
     check_burst(got);
+    if (got.channel == dump_channel && dump_fd != 0) begin
+      $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %08h %064h %0d", got.burst_seq,
+                got.index, got.count, got.rate, got.spare, got.crc_pass, got.lock, got.alarm,
+                got.bit_errors, got.snr, got.frequency, got.check_value, got.message,
+                got.station_time - time_base - lanes_start);
+    end
     n = match(got, slot);
     if (n < 0) begin
       unmatched++;
@@ -371,6 +410,91 @@ module rb_ring_chk
     if (records % 100 == 0) $display("ring: %0d records checked", records);
   endtask
 
+  // End a channel's enable: every record of it still expected must be one that may be missing.
+  function automatic void end_enable(input int c);
+    int dropped;
+    dropped = 0;
+    while (pending[c].size() > 0 && pending[c][0].enable == channel_enable[c]) begin
+      if (pending[c][0].presence == PresenceRequired) begin
+        fail($sformatf(
+             "channel %0d burst %0d index %0d (expected.txt line %0d) missing at the disable",
+             c,
+             pending[c][0].burst_seq,
+             pending[c][0].index,
+             pending[c][0].file_line
+             ));
+      end
+      void'(pending[c].pop_front());
+      dropped++;
+    end
+    if (open[c] && open_next[c] != open_count[c] && open_presence[c] != PresencePrefix) begin
+      fail($sformatf(
+           "channel %0d burst %0d has %0d of %0d records at the disable",
+           c,
+           open_seq[c],
+           open_next[c],
+           open_count[c]
+           ));
+    end
+    $display("ring: channel %0d enable %0d ended, %0d expected records not written", c,
+             channel_enable[c], dropped);
+    open[c] = 0;
+    seen[c] = 0;
+    closed[c] = 0;
+    channel_enable[c]++;
+  endfunction
+
+  // After a ring restart, no record of a burst that was open before it may appear, and the
+  // record sequence numbers go on from the writes issued so far.
+  function automatic void ring_restart(input int unsigned writes_issued);
+    for (int c = 0; c < Channels; c++) begin
+      if (open[c] && open_next[c] != open_count[c]) begin
+        if (open_presence[c] != PresencePrefix) begin
+          fail($sformatf(
+               "channel %0d burst %0d cut by the ring restart after %0d of %0d records",
+               c,
+               open_seq[c],
+               open_next[c],
+               open_count[c]
+               ));
+        end
+        closed[c] = 1;
+        closed_seq[c] = open_seq[c];
+      end
+      open[c] = 0;
+    end
+    next_record_seq = writes_issued;
+    $display("ring: restarted, next record sequence number %0d", writes_issued);
+  endfunction
+
+  // Count the expected bursts of a channel that did not deliver every record.
+  function automatic int incomplete(input int c);
+    int count;
+    int n;
+    count = 0;
+    n = 0;
+    while (n < expected_all.size()) begin
+      bit whole;
+      int first;
+      first = n;
+      whole = 1;
+      while (n < expected_all.size() && expected_all[n].channel == expected_all[first].channel
+             && expected_all[n].enable == expected_all[first].enable
+             && expected_all[n].burst_seq == expected_all[first].burst_seq) begin
+        whole &= found[n];
+        n++;
+      end
+      if (expected_all[first].channel == c && !whole) count++;
+    end
+    return count;
+  endfunction
+
+  // Tell whether a channel has expected records.
+  function automatic bit has_channel(input int c);
+    foreach (expected_all[n]) if (expected_all[n].channel == c) return 1;
+    return 0;
+  endfunction
+
   // Report what is missing and the measured latency.
   task automatic final_report(input real min_found_percent);
     int  missing;
@@ -378,7 +502,8 @@ module rb_ring_chk
     missing = 0;
     foreach (found[n]) if (!found[n]) missing++;
     for (int c = 0; c < Channels; c++) begin
-      if (open[c] && open_next[c] != open_count[c] && !stop_allowed) begin
+      if (open[c] && open_next[c] != open_count[c] && !stop_allowed
+          && open_presence[c] != PresencePrefix) begin
         fail($sformatf(
              "channel %0d burst %0d has %0d of %0d records at the end",
              c,
@@ -386,6 +511,9 @@ module rb_ring_chk
              open_next[c],
              open_count[c]
              ));
+      end
+      while (pending[c].size() > 0 && pending[c][0].presence != PresenceRequired) begin
+        void'(pending[c].pop_front());
       end
       if (exact && !stop_allowed && pending[c].size() > 0) begin
         fail($sformatf(

@@ -81,6 +81,27 @@ module rb_tb;
   int                      ring_cons;
   int                      irq_seen = 0;
   bit                      finished;
+  int                      incomplete_counters[$];
+  int                      min_incomplete;
+  int                      early_samples;
+  int                      dump_channel;
+  longint                  release_clock;
+  bit                      draining;
+  longint                  hold_until;
+  bit                      error_checked;
+  bit                      has_restart;
+  int                      groups_running;
+  longint                  min_full_clocks;
+  longint                  full_clocks;
+  int                      largest_burst;
+
+  // timed actions: lane 0 line and the operation's words
+  typedef struct {
+    longint line;
+    string  words[$];
+    int     file_line;
+  } action_t;
+  action_t                 actions[$];
 
   rb_top u_dut (
       .clk           (clk),
@@ -268,6 +289,21 @@ module rb_tb;
             parsed = parse_hex(words[1], wide) > 0 && wide[255:40] == 0 && wide[5:0] == 0;
             ring_base = 40'(wide);
           end
+          "incomplete_counters": begin
+            string item;
+            item = "";
+            parsed = words[1].len() > 0;
+            for (int i = 0; i <= words[1].len(); i++) begin
+              if (i == words[1].len() || words[1].getc(i) == ",") begin
+                longint k;
+                parsed &= parse_dec(item, k) && k >= 0 && k <= 9;
+                if (parsed) incomplete_counters.push_back(int'(k));
+                item = "";
+              end else begin
+                item = {item, string'(words[1].getc(i))};
+              end
+            end
+          end
           "latency_us", "min_found": begin
             parsed = parse_real(words[1]) && words[1].atoreal() > 0.0;
             if (words[0] == "latency_us") latency_us = words[1].atoreal();
@@ -304,6 +340,13 @@ module rb_tb;
                 poll_clocks = int'(value);
               end
               "watchdog_clocks": watchdog_clocks = value;
+              "min_incomplete": min_incomplete = int'(value);
+              "min_full_clocks": min_full_clocks = value;
+              "early_samples": early_samples = int'(value);
+              "dump_channel": begin
+                parsed &= value < 64;
+                dump_channel = int'(value);
+              end
               "records": records = value;
               "reset_line": reset_line = value;
               "seed": case_seed = value;
@@ -385,8 +428,15 @@ module rb_tb;
     end
   endfunction
 
-  // Read the published records like software and hand the slots back.
+  // Read the published records like software and hand the slots back. One drain runs at a time.
   task automatic drain_ring();
+    while (draining) @(posedge clk);
+    draining = 1;
+    drain_ring_locked();
+    draining = 0;
+  endtask
+
+  task automatic drain_ring_locked();
     bit [31:0] prod;
     int slots[$];
     u_apb.read(RB_REG_RING_PROD, prod);
@@ -411,11 +461,29 @@ module rb_tb;
     end
   endtask
 
+  // While software holds the consumer index, count the clocks in which the ring has no room
+  // for the largest burst of the case.
+  task automatic measure_full();
+    bit [31:0] prod;
+    bit [31:0] reserved;
+    int unread;
+    u_apb.read(RB_REG_RING_PROD, prod);
+    u_apb.read(RB_REG_RING_RSVD, reserved);
+    if (prod[31:16] != 0 || reserved[31:16] != 0) begin
+      tb_fail($sformatf("RING_PROD 0x%08h or RING_RSVD 0x%08h has upper bits set", prod, reserved));
+    end
+    unread = (int'(prod[15:0]) - ring_cons + ring_size) % ring_size;
+    if (ring_size - 1 - unread - int'(reserved[15:0]) < largest_burst) begin
+      full_clocks += longint'(poll_clocks);
+    end
+  endtask
+
   task automatic ring_software();
     ring_software_running = 1;
     while (!ring_software_stop) begin
       repeat (poll_clocks) @(posedge clk);
-      if (!ring_software_stop) drain_ring();
+      if (!ring_software_stop && cycle >= hold_until) drain_ring();
+      else if (!ring_software_stop) measure_full();
     end
     ring_software_running = 0;
   endtask
@@ -431,12 +499,211 @@ module rb_tb;
     fork
       u_lane0.play();
       u_lane1.play();
+      run_actions();
       if (reset_pass) begin
         while (longint'(u_lane0.lines_done) < reset_line) @(posedge clk);
         u_lane0.stop_request = 1;
         u_lane1.stop_request = 1;
       end
     join
+  endtask
+
+  // Read actions.txt: "<lane 0 line> <operation>" in line order.
+  task automatic load_actions(input string path, output bit ok);
+    int fd;
+    int number;
+    string line;
+    ok = 1;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      action_t action;
+      longint value;
+      string words[$];
+      bit parsed;
+      number++;
+      if (is_blank_or_comment(line)) continue;
+      split_words(line, words);
+      parsed = words.size() >= 2 && parse_dec(words[0], value) && value >= 0
+          && (actions.size() == 0 || value >= actions[$].line);
+      if (parsed) begin
+        action.line = value;
+        action.file_line = number;
+        for (int k = 1; k < words.size(); k++) action.words.push_back(words[k]);
+        case (words[1])
+          "W", "P", "R", "D": parsed = 1;
+          "S": parsed = words.size() == 2;
+          "E", "H", "A":
+          parsed = words.size() == 3 && parse_dec(words[2], value) && value >= 0
+              && (words[1] != "E" || value < 64);
+          default: parsed = 0;
+        endcase
+        if (words[1] == "S") has_restart = 1;
+      end
+      if (!parsed) begin
+        tb_fail($sformatf("%s line %0d cannot be parsed: %s", path, number, line));
+        ok = 0;
+        break;
+      end
+      actions.push_back(action);
+    end
+    $fclose(fd);
+    $display("tb: %0d actions from %s", actions.size(), path);
+  endtask
+
+  // Run the actions of one lane 0 line in order. Groups of different lines run concurrently,
+  // so that a long poll does not delay a later group.
+  task automatic run_group(input int first, input int last);
+    for (int n = first; n <= last; n++) begin
+      longint value;
+      bit parsed;
+      $display("tb: action at lane 0 line %0d, clock %0d: %s", u_lane0.lines_done, cycle,
+               actions[n].words[0]);
+      case (actions[n].words[0])
+        "E": begin
+          void'(parse_dec(actions[n].words[1], value));
+          repeat (64) @(posedge clk);
+          drain_ring();
+          u_chk.end_enable(int'(value));
+        end
+        "S": restart_ring();
+        "H": begin
+          void'(parse_dec(actions[n].words[1], value));
+          hold_until = cycle + value;
+          $display("tb: software holds the consumer index until clock %0d", hold_until);
+        end
+        "A": begin
+          void'(parse_dec(actions[n].words[1], value));
+          u_mem.stall_until = cycle + value;
+          $display("tb: write channels not ready until clock %0d", u_mem.stall_until);
+        end
+        default: begin
+          u_apb.run_op(actions[n].words, parsed);
+          if (!parsed) tb_fail($sformatf("actions.txt line %0d cannot be run", actions[n].file_line));
+        end
+      endcase
+    end
+    groups_running--;
+  endtask
+
+  // Start each group of actions when lane 0 has reached its line, then wait for all.
+  task automatic run_actions();
+    int first;
+    first = 0;
+    while (first < actions.size()) begin
+      int last;
+      last = first;
+      while (last + 1 < actions.size() && actions[last+1].line == actions[first].line) last++;
+      while (longint'(u_lane0.lines_done) < actions[first].line && !u_lane0.stop_request
+             && longint'(u_lane0.lines_done) < u_lane0.line_count()) begin
+        @(posedge clk);
+      end
+      if (u_lane0.stop_request) break;
+      groups_running++;
+      fork
+        automatic int group_first = first;
+        automatic int group_last = last;
+        run_group(group_first, group_last);
+      join_none
+      first = last + 1;
+    end
+    while (groups_running > 0) @(posedge clk);
+  endtask
+
+  // Stop the ring by its enable bit, or after the injected error, and start it again as
+  // software must: disable, wait for idle, reprogram, enable.
+  task automatic restart_ring();
+    bit [31:0] value;
+    while (draining) @(posedge clk);
+    draining = 1;
+    if (axi_error >= 0 && !error_checked) begin
+      $display("tb: restart waits for the error stop");
+      u_apb.poll(RB_REG_STATUS, 32'h4, 32'h4);
+      u_apb.poll(RB_REG_STATUS, 32'h2, 32'h2);
+      drain_ring_locked();
+      check_error_stop();
+      error_checked = 1;
+    end
+    u_apb.write(RB_REG_RING_CTRL, 32'h0);
+    u_apb.poll(RB_REG_STATUS, 32'h2, 32'h2);
+    drain_ring_locked();
+    u_apb.check(RB_REG_RING_RSVD, 32'hFFFF, 32'h0);
+    $display("tb: ring idle at clock %0d, %0d writes issued, %0d completed", cycle,
+             u_mem.writes_issued, u_mem.writes_done);
+    u_chk.ring_restart(u_mem.writes_issued);
+    u_mem.restart();
+    ring_cons = 0;
+    u_apb.write(RB_REG_RING_BASE_LO, 32'(ring_base) & 32'hFFFF_FFC0);
+    u_apb.write(RB_REG_RING_BASE_HI, {24'h0, ring_base[39:32]});
+    u_apb.write(RB_REG_RING_SIZE, $unsigned(ring_size));
+    u_apb.write(RB_REG_RING_CTRL, 32'h1);
+    u_apb.check(RB_REG_RING_PROD, 32'hFFFF_FFFF, 32'h0);
+    u_apb.check(RB_REG_RING_CONS, 32'hFFFF_FFFF, 32'h0);
+    u_apb.check(RB_REG_RING_FAIL, 32'hFFFF_FFFF, 32'h0);
+    u_apb.read(RB_REG_STATUS, value);
+    if (value[2]) tb_fail($sformatf("STATUS 0x%08h still shows the ring stopped", value));
+    $display("tb: ring restarted at clock %0d", cycle);
+    draining = 0;
+  endtask
+
+  // Compare the statistics counters named by incomplete_counters with the bursts that did not
+  // deliver every record, channel by channel.
+  task automatic check_incomplete();
+    int total;
+    bit [31:0] causes;
+    total = 0;
+    for (int c = 0; c < 64; c++) begin
+      int count;
+      if (!u_chk.has_channel(c)) continue;
+      count = u_chk.incomplete(c);
+      total += count;
+      foreach (incomplete_counters[k]) begin
+        bit [31:0] value;
+        u_apb.read(16'(int'(RB_REG_ST_BASE) + RB_REG_ST_STRIDE * c + 4 * incomplete_counters[k]),
+                   value);
+        if (value != $unsigned(count)) begin
+          tb_fail($sformatf(
+                  "channel %0d counter %0d is %0d, but %0d bursts did not deliver every record",
+                  c,
+                  incomplete_counters[k],
+                  value,
+                  count
+                  ));
+        end
+      end
+    end
+    $display("tb: %0d bursts did not deliver every record", total);
+    if (total < min_incomplete) begin
+      tb_fail($sformatf("%0d bursts did not deliver every record, the case needs %0d", total,
+                        min_incomplete));
+    end
+    u_apb.read(RB_REG_IRQ_STATUS, causes);
+    foreach (incomplete_counters[k]) begin
+      int cause;
+      cause = incomplete_counters[k] == 6 ? 4 : incomplete_counters[k] == 8 ? 3 : -1;
+      if (cause >= 0 && causes[cause] != (total > 0)) begin
+        tb_fail($sformatf("IRQ_STATUS 0x%08h with %0d bursts cut short", causes, total));
+      end
+    end
+  endtask
+
+  // Present early samples on both lanes from the first clock after the release.
+  task automatic play_early();
+    if (early_samples == 0) return;
+    fork
+      u_lane0.play_early(early_samples);
+      u_lane1.play_early(early_samples);
+    join
+    if (u_lane0.early_first_accept < 0 || u_lane0.early_first_accept - release_clock > 640) begin
+      tb_fail($sformatf("first lane sample accepted at clock %0d, reset released at %0d",
+                        u_lane0.early_first_accept, release_clock));
+    end
+    $display("tb: first lane samples accepted %0d and %0d clocks after the release",
+             u_lane0.early_first_accept - release_clock,
+             u_lane1.early_first_accept - release_clock);
   endtask
 
   // After an injected error response, check the state that software sees.
@@ -537,6 +804,16 @@ module rb_tb;
     reset_line = -1;
     ring_software_running = 0;
     case_seed = -1;
+    min_incomplete = 0;
+    early_samples = 0;
+    dump_channel = -1;
+    draining = 0;
+    hold_until = 0;
+    error_checked = 0;
+    has_restart = 0;
+    groups_running = 0;
+    min_full_clocks = 0;
+    full_clocks = 0;
 
     // Give the reset a falling edge before the first clock edge.
     rst_n = 1'b1;
@@ -567,6 +844,8 @@ module rb_tb;
     u_lane1.load({case_dir, "/lane1.txt"}, ok);
     all_ok &= ok;
     u_chk.load({case_dir, "/expected.txt"}, ok);
+    all_ok &= ok;
+    load_actions({case_dir, "/actions.txt"}, ok);
     all_ok &= ok;
     if (all_ok) begin
       u_chk.check_lines(ok);
@@ -604,7 +883,16 @@ module rb_tb;
     u_mem.ring_size = ring_size;
     u_chk.exact = exact;
     u_chk.latency_limit_us = latency_us;
-    u_chk.stop_allowed = (axi_error >= 0);
+    u_chk.stop_allowed = (axi_error >= 0 && !has_restart);
+    u_chk.dump_channel = dump_channel;
+    largest_burst = 1;
+    foreach (u_chk.expected_all[n]) begin
+      if (u_chk.expected_all[n].count > largest_burst) largest_burst = u_chk.expected_all[n].count;
+    end
+    if (dump_channel >= 0) begin
+      u_chk.dump_fd = $fopen($sformatf("%s/records_ch%0d.txt", case_dir, dump_channel), "w");
+      if (u_chk.dump_fd == 0) tb_fail("cannot write the record dump");
+    end
     time_base = {16'(seed), 48'h0};
     u_chk.time_base = time_base;
     if (watchdog_clocks == 0) begin
@@ -632,16 +920,23 @@ module rb_tb;
         u_lane1.lines_done = 0;
         ring_cons = 0;
         ring_software_stop = 0;
+        hold_until = 0;
+        u_lane0.restart_spacing();
+        u_lane1.restart_spacing();
       end
 
       // Release reset between clock edges.
       repeat (ResetClocks) @(posedge clk);
       @(negedge clk);
       rst_n = 1'b1;
+      release_clock = cycle;
       $display("tb: reset released at clock %0d", cycle);
 
-      // Run the register setup from the first clock after reset.
-      u_apb.run_file({case_dir, "/setup.txt"}, ok);
+      // Run the register setup from the first clock after reset, with early lane samples.
+      fork
+        play_early();
+        u_apb.run_file({case_dir, "/setup.txt"}, ok);
+      join
       if (!ok) begin
         tb_fail("setup.txt failed");
         finish_run();
@@ -653,7 +948,7 @@ module rb_tb;
 
       // Play the lanes while software drains the ring.
       u_chk.lanes_start  = cycle;
-      u_chk.stop_allowed = reset_pass || axi_error >= 0;
+      u_chk.stop_allowed = reset_pass || (axi_error >= 0 && !has_restart);
       fork
         ring_software();
       join_none
@@ -684,7 +979,19 @@ module rb_tb;
       u_apb.run_file(path, ok);
       if (!ok) tb_fail("final.txt failed");
     end
-    if (axi_error >= 0) check_error_stop();
+    if (axi_error >= 0 && !error_checked) check_error_stop();
+    if (incomplete_counters.size() > 0 || min_incomplete > 0) check_incomplete();
+    if (min_full_clocks > 0) begin
+      $display("tb: ring without room for a %0d-record burst for %0d clocks (%.1f us)",
+               largest_burst, full_clocks, clocks_to_us(full_clocks));
+      if (full_clocks < min_full_clocks) begin
+        tb_fail($sformatf("ring full for %0d clocks, the case needs %0d", full_clocks,
+                          min_full_clocks));
+      end
+    end
+    if (u_chk.dump_fd != 0) $fclose(u_chk.dump_fd);
+    $display("tb: lanes held %0d and %0d samples by tready, spacing errors %0d and %0d",
+             u_lane0.stalls, u_lane1.stalls, u_lane0.spacing_errors, u_lane1.spacing_errors);
 
     u_chk.final_report(min_found);
     $display("tb: %0d writes issued, %0d completed, %0d interrupt edges, %0d clocks",

@@ -22,8 +22,14 @@ package rb_tb_pkg;
     message_t message;
     int crc_pass;
     longint last_line;
+    int presence;
+    int enable;
     int file_line;
   } expected_t;
+
+  // presence of an expected burst; 1 (all or none) needs no name of its own
+  localparam int PresenceRequired = 0;
+  localparam int PresencePrefix = 2;
 
   // one record as read from the ring
   typedef struct {
