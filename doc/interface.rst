@@ -239,7 +239,8 @@ beats at ``RING_BASE + 64 · slot``. Multi-byte fields are little-endian.
      - station time latched when the burst was detected
    * - 40 to 43
      - record sequence number: the number of records this block has written to any ring since
-       reset, before this one
+       reset, before this one. Every write that was issued counts, including one whose response
+       was an error and one that was never published
    * - 44 to 47
      - information word (below)
    * - 48 to 49
@@ -306,7 +307,9 @@ Admission
    many slots and keeps them until its records are written. A burst that is not admitted is dropped
    whole: none of its records is written, the ``DROPPED`` counter of its channel increments once,
    and the ``DROP`` interrupt cause is set. A burst whose first message is not received (it was
-   aborted earlier) is never admitted and not counted as dropped.
+   aborted earlier) is never admitted and not counted as dropped. Without an abort, a burst counts
+   once in ``DROPPED`` exactly when at least one of its records is not published, whether it was
+   refused at admission or cut short by a stop or an error response.
 
 Abort after admission
    A burst aborted after admission, by a soft-buffer overflow or by disabling its channel, writes
@@ -625,7 +628,9 @@ detector armed, an empty soft buffer and a burst sequence number of 0.
 Clearing ``CH_CTRL.ENABLE`` aborts the channel's burst in any unit, including a chunk in the
 decoder. Records already written stand, records of the channel not yet admitted to the ring are
 discarded, and the burst's reservation is returned. An aborted burst after a valid header counts
-once in ``ABORTED``. ``CH_STATUS.DRAINED`` is set once nothing of the channel is left in flight.
+once in ``ABORTED``. ``CH_STATUS.DRAINED`` is set once nothing of the channel is left in flight: every record of
+the channel that will be written has its write response, and no later record of the old enable
+is written.
 Other channels are never disturbed. Enabling the channel again before it has drained is allowed.
 Items of the old enable are still dropped, and no record of the old burst appears after the
 enable.
