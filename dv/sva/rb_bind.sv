@@ -288,7 +288,7 @@ bind rb_tim rb_tim_chk u_tim_chk (
     .int_waddr   (u_loop.int_waddr)
 );
 
-bind rb_rec rb_rec_sva_chk u_rec_chk (
+bind rb_rec rb_rec_chk u_rec_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .pa_valid     (pa_valid_i),

@@ -1,8 +1,5 @@
 // Records unit checker
-
-// The top-level testbench owns a module named rb_rec_chk, so this checker takes another name.
-/* verilator lint_off DECLFILENAME */
-module rb_rec_sva_chk #(
+module rb_rec_chk #(
     parameter int MAX_OUTSTANDING = 4,
     parameter int BEATS = 4,
     parameter int CHANNELS = 64,
