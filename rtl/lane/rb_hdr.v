@@ -102,11 +102,8 @@ module rb_hdr #(
   localparam INDEX_W = 5;
   localparam RES_W = 1 + 2 + RB_MSG_IDX_W + 1 + RB_TAG_W + MANT_W + SHIFT_W + RB_SNR_W + RB_POS_W;
   localparam ITEM_TAG_W = RB_LCH_W + RB_EPOCH_W;
-  localparam FHT_LATENCY = 11;
-  localparam SNR_LATENCY = 19;
-  localparam LEN_LATENCY = 3;
-  localparam FHT_HOLD = SNR_LATENCY - FHT_LATENCY - LEN_LATENCY;
-  localparam EVENT_STAGE = SNR_LATENCY + 1;
+  localparam RESULT_LATENCY = 19;
+  localparam EVENT_STAGE = RESULT_LATENCY + 1;
 
   genvar c;
   integer k;
@@ -466,104 +463,50 @@ module rb_hdr #(
   assign row_wdata = pos_last_h1 ? {time_h1, freq_h1, bseq_h1, row_values_h1} :
       {row_time_h1, row_freq_h1, row_bseq_h1, next_values_h1};
 
-  // header decoder and SNR, shared by the lane
+  // header decoder, SNR and payload length, shared by the lane
+  wire                    res_valid;
+  wire [  ITEM_TAG_W-1:0] res_tag;
+  wire [             1:0] result_rate;
+  wire [RB_MSG_IDX_W-1:0] result_count;
+  wire                    result_spare;
+  wire                    result_pass;
+  wire [    RB_SNR_W-1:0] snr_value;
+  wire [      MANT_W-1:0] snr_mant;
+  wire [     SHIFT_W-1:0] snr_shift;
+  wire [    RB_POS_W-1:0] payload_len;
 
-  wire               fht_valid;
-  wire [INDEX_W-1:0] fht_index;
-  wire               fht_negative;
-  wire               fht_pass;
-
-  rb_hdr_fht u_fht (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fh_valid_i   (launch_h1),
-      .fh_values_i  ({soft_h1, row_values_h1}),
-      .fh_energy_i  (energy_h1 + square_wide_h1),
-      .fh_thr_i     (rg_hdr_thr_i),
-      .fh_valid_o   (fht_valid),
-      .fh_index_o   (fht_index),
-      .fh_negative_o(fht_negative),
-      .fh_pass_o    (fht_pass)
-  );
-
-  wire                  snr_valid;
-  wire [ITEM_TAG_W-1:0] snr_tag;
-  wire [  RB_SNR_W-1:0] snr_value;
-  wire [    MANT_W-1:0] snr_mant;
-  wire [   SHIFT_W-1:0] snr_shift;
-
-  rb_hdr_snr #(
+  rb_hdr_res #(
       .TAG_W(ITEM_TAG_W)
-  ) u_snr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .sn_valid_i(launch_h1),
-      .sn_tag_i  ({ch_h1, epoch_h1}),
-      .sn_m2_i   (m2_h1),
-      .sn_m4_i   (m4_h1),
-      .sn_valid_o(snr_valid),
-      .sn_tag_o  (snr_tag),
-      .sn_snr_o  (snr_value),
-      .sn_mant_o (snr_mant),
-      .sn_shift_o(snr_shift)
-  );
-
-  // hold the decoded fields until the payload length and SNR are ready
-  localparam DECISION_W = INDEX_W + 2;
-  localparam DECISION_PASS = 0;
-  localparam DECISION_SPARE = 1;
-  localparam DECISION_RATE_LSB = 2;
-  localparam DECISION_COUNT_LSB = 4;
-  localparam DECISION_DEPTH = FHT_HOLD + LEN_LATENCY;
-
-  reg [DECISION_W-1:0] decision_pipe[1:DECISION_DEPTH];
-  reg [DECISION_DEPTH:1] decision_valid_pipe;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decision_valid_pipe <= {DECISION_DEPTH{1'b0}};
-    end else begin
-      decision_valid_pipe <= {decision_valid_pipe[DECISION_DEPTH-1:1], fht_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    decision_pipe[1] <= {fht_index, fht_negative, fht_pass};
-    for (k = 2; k <= DECISION_DEPTH; k = k + 1) begin
-      decision_pipe[k] <= decision_pipe[k-1];
-    end
-  end
-
-  wire [DECISION_W-1:0] len_decision = decision_pipe[FHT_HOLD];
-  wire [  RB_POS_W-1:0] payload_len;
-
-  rb_hdr_len u_len (
+  ) u_res (
       .clk         (clk),
-      .ln_rate_i   (len_decision[DECISION_RATE_LSB+:2]),
-      .ln_count_i  (len_decision[DECISION_COUNT_LSB+:RB_MSG_IDX_W]),
-      .ln_punct23_i(rg_punct23_i),
-      .ln_punct34_i(rg_punct34_i),
-      .ln_len_o    (payload_len)
+      .rst_n       (rst_n),
+      .rs_valid_i  (launch_h1),
+      .rs_tag_i    ({ch_h1, epoch_h1}),
+      .rs_values_i ({soft_h1, row_values_h1}),
+      .rs_energy_i (energy_h1 + square_wide_h1),
+      .rs_m2_i     (m2_h1),
+      .rs_m4_i     (m4_h1),
+      .rs_thr_i    (rg_hdr_thr_i),
+      .rs_punct23_i(rg_punct23_i),
+      .rs_punct34_i(rg_punct34_i),
+      .rs_valid_o  (res_valid),
+      .rs_tag_o    (res_tag),
+      .rs_rate_o   (result_rate),
+      .rs_count_o  (result_count),
+      .rs_spare_o  (result_spare),
+      .rs_pass_o   (result_pass),
+      .rs_snr_o    (snr_value),
+      .rs_mant_o   (snr_mant),
+      .rs_shift_o  (snr_shift),
+      .rs_len_o    (payload_len)
   );
 
   // result stage
+  wire [RB_EPOCH_W-1:0] result_epoch = res_tag[RB_EPOCH_W-1:0];
 
-  // The decoder and the SNR path have fixed latencies, so their results meet here.
-  wire [DECISION_W-1:0] decision = decision_pipe[DECISION_DEPTH];
-  wire decision_valid = decision_valid_pipe[DECISION_DEPTH];
-  wire [1:0] result_rate = decision[DECISION_RATE_LSB+:2];
-  wire [RB_MSG_IDX_W-1:0] result_count = decision[DECISION_COUNT_LSB+:RB_MSG_IDX_W];
-  wire result_spare = decision[DECISION_SPARE];
-  wire result_pass = decision[DECISION_PASS];
-  wire [RB_EPOCH_W-1:0] result_epoch = snr_tag[RB_EPOCH_W-1:0];
-
-  assign result_ch = snr_tag[ITEM_TAG_W-1:RB_EPOCH_W];
-  assign result_commit = snr_valid && decision_valid && alive(
-      rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch
-  );
+  assign result_ch = res_tag[ITEM_TAG_W-1:RB_EPOCH_W];
+  assign result_commit = res_valid && alive(rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch);
   assign result_ok = result_pass && (result_rate != RB_RATE_RSVD);
-
-  wire unused_decision = &{1'b0, len_decision[DECISION_SPARE:DECISION_PASS]};
 
   // write the result for the first payload symbol
   always @(posedge clk or negedge rst_n) begin
