@@ -30,9 +30,19 @@ TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
 
 # Top-level cases in Verilator, the cases also run in the simulator, and the known failures
 # (each also in the README's known issues).
-TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep
+TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
+	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
+	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12
 SIM_CASES ?= one_burst_r12
-KNOWN_FAIL ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep
+KNOWN_FAIL ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
+	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
+	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 \
+	full_load full_load_alone latency_1msym ring_hold load_alone
+
+# Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
+# at full load.
+LOAD_CASES ?= full_load full_load_alone latency_1msym ring_hold
+LOAD_NAMES := $(LOAD_CASES:%=%.top-verilator) load_alone.compare
 
 # unit testbenches: every dv/tb/unit/<name>_tb.f
 UNIT_LISTS := $(sort $(wildcard dv/tb/unit/*_tb.f))
@@ -45,7 +55,8 @@ VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim)
 
-.PHONY: all lint lint-rtl lint-tb test test-runs elab tool-versions tools-present clean FORCE
+.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab tool-versions tools-present \
+	clean FORCE
 
 all: lint test elab
 
@@ -152,6 +163,40 @@ $(RESULTS)/%.unit-verilator.result: $(UNIT_BUILD)/%/unit_tb FORCE
 
 $(RESULTS)/%.unit-sim.result: FORCE
 	$(call run_test,$*.unit-sim,$(call SIM_RUN,dv/tb/unit/$*_tb.f,$*_tb,$(SEED)) +seed=$(SEED),$*)
+
+# long cases and the alone-against-full-load comparison
+load:
+	@mkdir -p $(RESULTS)
+	@rm -f $(LOAD_NAMES:%=$(RESULTS)/%.result)
+	-@$(MAKE) --no-print-directory -k load-runs
+	@failed=0; unexpected=0; \
+	for test in $(LOAD_NAMES); do \
+	  name=$${test%.*}; \
+	  result=$$(cat $(RESULTS)/$$test.result 2> /dev/null || echo MISSING); \
+	  known=0; for entry in $(KNOWN_FAIL); do [ "$$entry" = "$$name" ] && known=1; done; \
+	  if [ "$$result" != PASS ]; then \
+	    failed=$$((failed + 1)); \
+	    if [ $$known = 1 ]; then echo "FAIL $$test (known issue)"; \
+	    else echo "FAIL $$test"; unexpected=$$((unexpected + 1)); fi; \
+	  fi; \
+	done; \
+	echo "$$failed of $(words $(LOAD_NAMES)) load tests failed"; \
+	[ $$unexpected -eq 0 ]
+
+load-runs: $(LOAD_NAMES:%=$(RESULTS)/%.result)
+
+# Channel 37 must give the same records, every field but the record sequence number, alone and
+# in the full-load case.
+$(RESULTS)/load_alone.compare.result: $(RESULTS)/full_load.top-verilator.result \
+	  $(RESULTS)/full_load_alone.top-verilator.result
+	@echo "run load_alone.compare"
+	@if grep -q PASS $(RESULTS)/full_load.top-verilator.result \
+	    && grep -q PASS $(RESULTS)/full_load_alone.top-verilator.result \
+	    && [ -s $(TOP_CASE_BUILD)/full_load/records_ch37.txt ] \
+	    && diff $(TOP_CASE_BUILD)/full_load/records_ch37.txt $(TOP_CASE_BUILD)/full_load_alone/records_ch37.txt \
+	       > $(RESULTS)/load_alone.compare.log 2>&1; then \
+	  echo PASS > $@; else echo FAIL > $@; fi
+	@echo "$$(cat $@) load_alone.compare"
 
 tool-versions:
 	@for tool in $(TOOL_VERSIONS); do $$tool --version; done

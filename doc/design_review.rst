@@ -24,8 +24,8 @@ README's known issues.
        the ACS off a bank not yet released, an assertion that the interlock never waits in normal
        traffic, and a double-buffered LIFO.
      - Decoder unit test with non-final, final and non-final chunks back to back, every bit
-       checked: not yet written. Same channel alone and at full load, records compared: not yet
-       written.
+       checked: not yet written. Same channel alone and at full load, records compared:
+       ``full_load_alone`` and ``load_alone.compare`` (``make load``).
    * - 2
      - A lag-one differential UW correlation at Es/N0 2 dB finds only 91% to 98% of bursts at the
        threshold that keeps false alarms within 2 per 64 channel-ms.
@@ -58,9 +58,9 @@ README's known issues.
      - high
      - A delay line of about 8 symbols that only covers the detector's latency. The budget is
        about 56 µs at 4 Msym/s and 68 µs at 1 Msym/s.
-     - Latency is measured on every record of every top-level case against ``latency_us``. The
-       full-load case and the 64-channel case at 1 Msym/s with aligned burst ends: not yet
-       written.
+     - Latency is measured on every record of every top-level case against ``latency_us``.
+       ``full_load`` and ``latency_1msym`` (64 channels at 1 Msym/s with aligned burst ends) in
+       ``make load``.
    * - 6
      - Tickets that name only a channel outlive an abort. After a disable and re-enable, or an
        overflow, a stale ticket decodes chunk 0 of the next burst before its data is written, and
@@ -68,17 +68,19 @@ README's known issues.
      - high
      - Tickets carry the burst tag and are discarded at the queue head when their burst is gone.
        A per-channel count of pending tickets gives the drained status.
-     - Disable and re-enable with tickets queued, and an overflow with chunks ready: not yet
-       written. Scheduler proof at four channels with aborts: not yet in the Makefile.
+     - ``reconfig`` (disable and re-enable of six channels near the time their first chunk is
+       ready; whether a chunk is in the decoder at the disable is not visible at the ports) and
+       ``axi_stall_overflow`` (overflow with chunks ready behind a stalled write channel).
+       Scheduler proof at four channels with aborts: not yet in the Makefile.
    * - 7
      - A reset while an AXI4 burst is half sent leaves the subordinate expecting beats, so later
        records are shifted by two beats and stale responses are taken for new writes.
      - high
      - The specification requires the subordinate to be reset with the block. A ring enable bit
        and an idle status let software stop the ring cleanly before a reset.
-     - The testbench resets its memory with the block and can reset in traffic (``reset_line``),
-       with the first APB access in the first clock after the release. The case and the
-       stop-idle-reset case: not yet written.
+     - ``reset_traffic``: reset in traffic with the memory reset too, and the first APB access
+       and lane samples in the first clock after each release. Ring stop and idle
+       (``ring_stop_restart``), then a reset: not yet written.
    * - 8
      - After an error response, writes completed behind it are never published or counted,
        every later record counts as a dropped burst, and admitted bursts never return their
@@ -86,8 +88,9 @@ README's known issues.
      - medium
      - Stop after the outstanding writes, report the failed slot and the number of later
        completed writes, clear all reservations, count a drop once per burst.
-     - The testbench injects an error on a chosen write (``axi_error``) and checks ``RING_FAIL``,
-       ``RING_PROD`` and ``STATUS``. The case with other bursts in flight: not yet written.
+     - ``axi_error_restart``: error on the eleventh write with six channels writing, checks of
+       ``RING_FAIL``, ``RING_PROD``, ``STATUS``, ``AXI_ERR`` and ``RING_RSVD``, ``DROPPED`` per cut
+       burst, restart by software and later bursts decoded.
    * - 9
      - The timing loop integrator random-walks on noise between bursts and after 100 ms of idle is
        about 0.9% off, so the next burst's UW is smeared and its payload slips.
@@ -109,8 +112,9 @@ README's known issues.
      - medium
      - Reject a header whose largest coefficient is below a programmed fraction of its energy,
        abort it as no header and re-arm the detector at once.
-     - Noise-only run counting no-header aborts, and a forced false alarm closely followed by a
-       real burst: not yet written.
+     - ``header_errors``: a UW with a header far from every codeword (a forced false alarm)
+       followed after the 16-symbol guard by a real burst that must be found, ``NO_HEADER``
+       counted. Noise-only run counting no-header aborts: not yet written.
    * - 12
      - Resampling to two samples per symbol without a low-pass filter folds the wideband noise of
        the 11.25 MS/s input into the band of a slow channel. At 1 Msym/s the noise in the matched
@@ -127,5 +131,6 @@ README's known issues.
      - On a stop or an error response every admitted burst is marked dropped, its remaining
        records are discarded even if the ring is enabled again before they arrive, and the drop
        is counted once (interface specification, Descriptor ring, Stop).
-     - Stop with a burst half written, re-enable, and check that none of its records appears:
-       not yet written. The memory model flags any write into a slot holding an unread record.
+     - ``ring_stop_restart`` and ``axi_error_restart``: the ring is restarted while bursts are
+       half written, and a record of such a burst after the restart is an error. The memory model
+       flags any write into a slot holding an unread record.

@@ -38,11 +38,18 @@ clock edges and starts ``setup.txt`` in the first clock after the release. It th
 lanes in the same clock. While they play, a software loop reads ``RING_PROD`` every 200 clocks,
 checks the records in the slots from its consumer index up to ``RING_PROD`` and writes
 ``RING_CONS``. After the lanes end it waits ``tail_clocks``, drains the ring once more, runs
-``final.txt`` if the case has one, and reports. The run passes only if no check failed, and prints
+``final.txt`` if the case has one, and reports. With ``actions.txt`` it also runs timed actions
+while the lanes play (see below). The run passes only if no check failed, and prints
 ``PASS rb_tb <case>`` as its last line. A failure ends with ``$fatal``.
 
 ``station_time`` counts clocks from a start value taken from the seed, so every record's time can
 be placed against the lane clocks.
+
+Lane spacing
+   Each lane model checks the spacing rule on every sample of its own lane's channels: a sample
+   must not be accepted within 32 clocks of the previous sample of its channel, and ``tready``
+   must not hold a sample whose spacing is already met when it is presented. In round-robin order
+   the lanes are therefore never held. Samples tagged with the other lane's channels are left out.
 
 Plusargs
    ``+case=<folder>`` (required) and ``+seed=N`` (default 1). ``+gaps``, ``+backpressure``,
@@ -96,8 +103,27 @@ Latency
 The memory model also checks each write as it arrives: the address is a slot of the programmed
 ring and the next slot after the previous write, the slot does not hold a record that software has
 not read, the write has four beats with all strobes set, and after an error response no new write
-address is presented. The slot order starts again only at reset, so a case that restarts the ring
-by software cannot be checked yet.
+address is presented. The slot order starts again at reset and at a ring restart by software.
+
+Bursts that may be missing
+   An expected burst is required, all or none, or a prefix (column ``presence`` of
+   ``expected.txt``). The model marks a burst all or none when its first record can meet a full
+   ring, and a prefix when a disable, a stop, an error response or a soft-buffer overflow can cut
+   it. In exact mode the checker passes over such a burst when the next record of its channel
+   belongs to a later burst. A burst that is all or none must not end early, and the records of a
+   prefix burst must be its first records in order, bit-exact. A burst that delivered fewer than
+   all its records is called incomplete. With ``incomplete_counters`` the testbench reads the
+   named statistics counters of every channel at the end and requires each to equal the number
+   of the channel's incomplete bursts, and requires the matching interrupt cause (``DROP`` for
+   ``DROPPED``, ``OVERFLOW`` for ``OVERFLOW``) to be set exactly when some burst is incomplete.
+   ``min_incomplete`` makes sure that the event the case is about did take place.
+
+Enables
+   A channel's records of a later enable (column ``enable``) start again at burst sequence
+   number 0. The action ``E`` ends the current enable of a channel in the checker: it drains the
+   ring first, and every record of the old enable that is still expected must be optional. A
+   record of the old enable that appears later does not match the new enable's records and is an
+   error.
 
 Error response and reset in traffic
 -----------------------------------
@@ -109,12 +135,29 @@ list, in order. At the end the checker reads ``STATUS``, ``RING_PROD``, ``RING_F
 ``RING_FAIL.SLOT`` at the failed slot, ``RING_FAIL.LATER`` equal to the number of later writes
 that the memory answered with OKAY, and one error counted.
 
+With ``axi_error N`` and a restart action ``S`` the checks above are made when the ring has
+stopped, before the restart, and the checker is strict again afterwards: bursts cut by the stop
+must be prefix bursts, and none of their records may appear after the restart. The record
+sequence numbers go on from the number of writes issued, as the interface specification defines.
+
+Restart
+   The action ``S`` stops the software loop, waits for ``STATUS.RING_STOPPED`` if an error was
+   injected, clears ``RING_CTRL.ENABLE``, polls ``STATUS.RING_IDLE``, reads the last published
+   records, checks ``RING_RSVD`` is 0, reprograms ``RING_BASE`` and ``RING_SIZE``, enables the
+   ring, and checks that ``RING_PROD``, ``RING_CONS`` and ``RING_FAIL`` read 0 and
+   ``STATUS.RING_STOPPED`` is clear.
+
 With ``reset_line L`` the case runs twice. The first pass stops both lanes when lane 0 has passed
 line L, lets the software loop finish its last access and asserts ``rst_n`` between clock edges,
 so that writes in progress are abandoned and the memory model is reset with the block. The second
 pass starts again from the register setup in the first clock after the release and must produce
 every expected record, with record sequence numbers from 0. In the first pass records are checked
 as they arrive, but bursts cut by the reset are allowed.
+
+With ``early_samples N`` both lanes present N samples of their disabled channels from the first
+clock after every release of ``rst_n``, while ``setup.txt`` makes its first APB access in the same
+clock. The first sample must be accepted within the 640 clocks of the statistics sweep, and the
+samples are dropped because their channels are disabled.
 
 Port checkers
 -------------
@@ -164,11 +207,39 @@ must parse, or the run fails.
 
 ``expected.txt``
    One line per expected record: ``<channel> <burst_seq> <index> <count> <rate> <spare> <message>
-   <crc_pass> <last_line>``. ``count`` is the message count N (1 to 8), so the record holds N − 1.
+   <crc_pass> <last_line>``, optionally followed by ``<presence> <enable>``: presence 0 for a
+   required burst, 1 for all or none, 2 for a prefix, and the number of the channel's enable
+   from 0. Both default to 0. ``count`` is the message count N (1 to 8), so the record holds N − 1.
    ``message`` is the 256 message bits as 64 hex digits with the first bit in the most significant
    position. ``last_line`` is the line number, in the lane file of the channel, of the first sample
    after the centre of the burst's last symbol, and must hold a sample of that channel. An empty
    list is an error.
+
+``actions.txt``
+   Optional. One action per line, ``<line> <operation>``, in order of line: the action runs when
+   lane 0 has passed that line. Actions of one line run in order; groups of different lines run
+   concurrently. The operations are those of ``setup.txt`` and:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - operation
+        - action
+      * - ``E <channel>``
+        - wait 64 clocks, drain the ring and end the channel's current enable in the checker
+      * - ``S``
+        - restart the ring as software must (see Restart)
+      * - ``H <clocks>``
+        - software stops advancing ``RING_CONS`` for that many clocks; meanwhile it reads
+          ``RING_PROD`` and ``RING_RSVD`` to measure how long the ring has no room for the
+          case's largest burst
+      * - ``A <clocks>``
+        - the memory holds ``awready`` and ``wready`` low for that many clocks
+
+``records_ch<c>.txt``
+   Written by the testbench with ``dump_channel c``: every record of the channel read from the
+   ring, with every field except the record sequence number, and the station time counted from
+   the start of the lanes.
 
 ``params.txt``
    ``key value`` lines. A key that is not in this table, or given twice, is an error.
@@ -226,6 +297,22 @@ must parse, or the run fails.
       * - ``watchdog_clocks``
         - run limit in clocks
         - no
+      * - ``incomplete_counters``
+        - statistics counter numbers, separated by commas, that must equal each channel's number
+          of incomplete bursts at the end
+        - no
+      * - ``min_incomplete``
+        - the lowest number of incomplete bursts
+        - no
+      * - ``min_full_clocks``
+        - the fewest clocks for which the ring must have had no room during an ``H`` action
+        - no
+      * - ``early_samples``
+        - samples presented on each lane from the first clock after reset
+        - no
+      * - ``dump_channel``
+        - channel whose records are written to ``records_ch<c>.txt``
+        - no
 
 Unit testbenches
 ----------------
@@ -267,12 +354,97 @@ target, and must be listed in the README's known issues.
      - noiseless bursts with the carrier phase swept over the full circle, densely near 90, 180
        and 270 degrees, two back-to-back bursts per channel on 24 channels
      - bit-exact records, back-to-back bursts
+   * - ``punct_crc32``
+     - noiseless bursts at rates 2/3, 3/4 and 1/2 with the CRC-32 settings, a spare bit and a
+       corrupted CRC, three channels
+     - bit-exact records with a programmed CRC
+   * - ``reserved_rate``
+     - a header with the reserved rate followed after the guard by a valid burst, two channels
+     - no record of the reserved burst, burst sequence numbers count it
+   * - ``shuffled_order``, ``hazard_round_robin``
+     - the same eight noiseless channels in a random order every period (samples of one channel
+       8 clocks apart) and in round-robin order
+     - the same records from both orders; the lane spacing checks, so ``tready`` is low only
+       where the spacing rule requires it and never in round-robin order
+   * - ``back_to_back``
+     - noiseless bursts separated by 16-symbol guards on one channel at each rate, and one channel
+       that changes rate from burst to burst
+     - bit-exact records, statistics counters
+   * - ``punct_rates``
+     - noiseless bursts at rates 2/3 and 3/4 with 1 to 8 messages on eight channels at 1 to 4
+       Msym/s, a spare bit and a corrupted CRC
+     - bit-exact records, statistics counters
+   * - ``header_errors``
+     - a reserved-rate header and a UW with a header far from every codeword, each followed after
+       the guard by a valid burst, on three channels
+     - the following bursts found, ``RESERVED`` and ``NO_HEADER`` counts, ``HEADER`` cause
+   * - ``lane_error``
+     - samples tagged with the other lane's channels in empty slots while the channels with the
+       same low bits run bursts
+     - ``LANE_ERR`` per lane, ``LANE`` cause, every record unaffected
+   * - ``reconfig``
+     - six channels disabled in a burst near the time their first chunk is ready (offsets 2
+       symbols apart), drained, given another ``CH_STEP`` and enabled again, three channels
+       undisturbed
+     - old burst a prefix, nothing of it after the enable, new bursts decode from sequence number
+       0, ``ABORTED`` once, the other channels exactly as without the reconfiguration
+   * - ``axi_error_restart``
+     - SLVERR on the eleventh write with six channels writing four-message bursts, then a ring
+       restart by software while bursts are half written
+     - ``RING_FAIL``, ``RING_PROD``, ``STATUS`` and ``AXI_ERR`` at the stop, reservations
+       cleared, no record of a cut burst after the restart, ``DROPPED`` per burst, later bursts
+       decode
+   * - ``ring_stop_restart``
+     - ring stopped by its enable bit with six channels writing, idle, reprogrammed and enabled
+     - as ``axi_error_restart`` without the error
+   * - ``reset_traffic``
+     - reset of the block and the memory while records are written, on ten channels with 25%
+       write backpressure, early lane samples and APB access in the first clock after each
+       release
+     - every record of the second pass, sequence numbers from 0
+   * - ``axi_stall_overflow``
+     - write channels not ready for 700 µs while four channels receive eight-message rate-1/2
+       bursts, a one-message burst on another channel, and the next bursts after the stall
+     - each cut burst a prefix and counted in ``OVERFLOW`` and ``ABORTED``, ``OVERFLOW`` cause,
+       the other records whole
+   * - ``pm_wrap_r12``
+     - noiseless eight-message rate-1/2 bursts at full level with all-zero, all-one and random
+       messages
+     - bit-exact records over 2,054 steps
 
-These are not yet written: the full-load case (64 channels, 4 Msym/s, rate 3/4, 25% write
-backpressure, 2 ms) with decoder occupancy and peak buffer fill, the punctured rates, a channel
-alone against the same channel at full load, the reserved-rate header, the ring held full for
-200 µs, reconfiguration of one channel in traffic, an AXI4 error response in the middle of a burst,
-a reset in traffic, the longest rate-1/2 burst, and the noise-only and 2 dB detection runs.
+The long cases run with ``make load``, outside CI, and their results go to the same folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - what it checks beyond every record
+   * - ``full_load``
+     - 64 channels at 4 Msym/s, rate 3/4, three eight-message bursts per channel with 16-symbol
+       guards and a random carrier offset, 25% write backpressure, about 2 ms
+     - every burst whole, no drop or overflow counted, latency within 100 µs; prints the record
+       throughput (the decoder occupancy and the soft-buffer fill are not visible at the ports)
+   * - ``full_load_alone``, ``load_alone.compare``
+     - channel 37 of ``full_load`` alone, with the same bursts at the same lane lines
+     - the records of channel 37 in both runs are identical in every field except the record
+       sequence number
+   * - ``latency_1msym``
+     - 64 channels at 1 Msym/s whose one-message bursts end together, 25% write backpressure
+     - latency within 100 µs with every final chunk ready at once
+   * - ``ring_hold``
+     - full load while software stops advancing ``RING_CONS`` for 350 µs, with a 400-slot ring
+     - the ring without room for an eight-message burst for at least 72,000 clocks, bursts
+       dropped whole and counted once, ``DROP`` cause, ``RING_RSVD`` 0 at the end, later bursts
+       decode
+
+Cases with ``counters`` in their description also check at the end every statistics counter
+that the model can predict, ``LANE_ERR``, ``RING_RSVD`` 0 and the interrupt causes other than
+``RECORDS`` and ``ALARM``.
+
+These are not yet written: the noise-only and 2 dB detection runs, long idle noise before bursts
+at ±100 ppm, and a check that a disable meets a chunk in the decoder (which the ports do not
+show).
 
 Cover points
 ------------

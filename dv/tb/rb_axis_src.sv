@@ -106,7 +106,8 @@ module rb_axis_src
   endfunction
 
   // Check that tready was low only where the spacing rule requires it. Samples of the other
-  // lane's channels are left out, because the rule says nothing about them.
+  // lane's channels are left out, because the rule says nothing about them, and so is the hold
+  // of the first early sample (line -1), which waits for the internal reset release.
   function automatic void check_spacing(input int channel, input longint presented,
                                         input longint accepted, input int line);
     longint previous;
@@ -121,7 +122,8 @@ module rb_axis_src
       end
       errors++;
     end
-    if ((previous < 0 || presented - previous >= longint'(Spacing)) && accepted != presented) begin
+    if ((previous < 0 || presented - previous >= longint'(Spacing)) && accepted != presented
+        && line != -1) begin
       spacing_errors++;
       if (spacing_errors <= 5) begin
         $display("ERROR: lane %0d: line %0d of channel %0d held %0d clocks with the spacing met",

@@ -48,6 +48,8 @@ module rb_ring_chk
   int              worst_channel = -1;
   int              worst_burst = -1;
   int              over_limit = 0;
+  longint          first_response = -1;
+  longint          last_response = -1;
 
   // Report a failed check.
   function automatic void fail(input string text);
@@ -343,6 +345,8 @@ module rb_ring_chk
     longint latency;
     got = unpack_record(record);
     records++;
+    if (first_response < 0 || response_at < first_response) first_response = response_at;
+    if (response_at > last_response) last_response = response_at;
     check_fields(got, time_base + response_at);
     check_burst(got);
     if (got.channel == dump_channel && dump_fd != 0) begin
@@ -535,6 +539,11 @@ module rb_ring_chk
     end
     $display("ring: %0d records, %0d matched, %0d unmatched, %0d of %0d expected not found",
              records, matched, unmatched, missing, expected_all.size());
+    if (last_response > first_response) begin
+      $display("ring: %0d records from clock %0d to %0d, %.1f Mbit/s of messages", records,
+               first_response, last_response,
+               real'(records) * 256.0 * ClockMhz / real'(last_response - first_response));
+    end
     if (worst_latency >= 0) begin
       $display("ring: worst latency %.2f us (channel %0d burst %0d), limit %.2f us", clocks_to_us(
                worst_latency), worst_channel, worst_burst, latency_limit_us);
