@@ -3,7 +3,7 @@ module rb_rec_chk #(
     parameter int MAX_OUTSTANDING = 4,
     parameter int BEATS = 4,
     parameter int CHANNELS = 64,
-    parameter int PEND_W = 2,
+    parameter int PEND_W = 3,
     parameter int RING_W = 16
 ) (
     input logic                       clk,

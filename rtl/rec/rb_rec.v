@@ -64,7 +64,7 @@ module rb_rec (
   `include "rb_defs.vh"
 
   localparam QUEUE_DEPTH = 2;
-  localparam PEND_W = 2;
+  localparam PEND_W = 3;
   localparam OUT_W = 3;
   localparam REC_W = 512;
 
@@ -96,6 +96,7 @@ module rb_rec (
   wire q_empty;
   wire q_valid;
   wire q_killed;
+  wire q_last;
   wire q_discard;
   wire [IMAGE_W-1:0] q_image;
   wire [RB_CH_W-1:0] q_ch;
@@ -105,6 +106,8 @@ module rb_rec (
   wire [QUEUE_DEPTH-1:0] q_entry_last;
 
   wire [RB_NUM_CH*PEND_W-1:0] drop_add;
+  wire [RB_NUM_CH*PEND_W-1:0] adm_drop_add;
+  wire [RB_NUM_CH*PEND_W-1:0] axi_drop_add;
   wire [RB_NUM_CH-1:0] adm_busy;
   wire [RB_NUM_CH-1:0] queue_busy;
   wire [RB_NUM_CH-1:0] axi_busy;
@@ -176,7 +179,7 @@ module rb_rec (
       .push_ch_o      (push_ch),
       .push_last_o    (push_last),
       .push_record_o  (push_record),
-      .drop_add_o     (drop_add),
+      .drop_add_o     (adm_drop_add),
       .reserved_o     (rc_ring_rsvd_o),
       .busy_o         (adm_busy)
   );
@@ -207,6 +210,7 @@ module rb_rec (
       .head_killed_o(q_killed),
       .head_data_o  (q_image),
       .head_ch_o    (q_ch),
+      .head_last_o  (q_last),
       .discard_o    (q_discard),
       .full_o       (q_full),
       .empty_o      (q_empty),
@@ -227,7 +231,8 @@ module rb_rec (
       .SEQ_LSB (SEQ_LSB),
       .SEQ_W   (SEQ_W),
       .MAX_OUT (RB_MAX_OUTSTANDING),
-      .OUT_W   (OUT_W)
+      .OUT_W   (OUT_W),
+      .PEND_W  (PEND_W)
   ) u_axi (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -239,6 +244,7 @@ module rb_rec (
       .q_valid_i       (q_valid),
       .q_killed_i      (q_killed),
       .q_ch_i          (q_ch),
+      .q_last_i        (q_last),
       .q_record_i      (q_record),
       .launch_o        (launch),
       .m_axi_awid      (m_axi_awid),
@@ -267,10 +273,18 @@ module rb_rec (
       .outstanding_o   (outstanding),
       .published_o     (rc_published_o),
       .axi_err_o       (rc_axi_err_o),
+      .drop_add_o      (axi_drop_add),
       .busy_o          (axi_busy)
   );
 
-  // dropped bursts into the statistics
+  // dropped bursts into the statistics, from the stop and from an error response
+  genvar c;
+  generate
+    for (c = 0; c < RB_NUM_CH; c = c + 1) begin : g_drop_add
+      assign drop_add[c*PEND_W+:PEND_W] = adm_drop_add[c*PEND_W+:PEND_W] + axi_drop_add[c*PEND_W+:PEND_W];
+    end
+  endgenerate
+
   rb_rec_drop #(
       .CHANNELS  (RB_NUM_CH),
       .CH_W      (RB_CH_W),

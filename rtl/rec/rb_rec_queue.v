@@ -18,6 +18,7 @@ module rb_rec_queue #(
     output wire                  head_killed_o,
     output wire [     WIDTH-1:0] head_data_o,
     output wire [      CH_W-1:0] head_ch_o,
+    output wire                  head_last_o,
     output wire                  discard_o,
     output wire                  full_o,
     output wire                  empty_o,
@@ -102,6 +103,7 @@ module rb_rec_queue #(
   assign head_killed_o = head_killed;
   assign head_data_o   = data_q[rd_ptr_q];
   assign head_ch_o     = ch_q[rd_ptr_q*CH_W+:CH_W];
+  assign head_last_o   = last_q[rd_ptr_q];
   assign discard_o     = discard;
   assign full_o        = valid_q[wr_ptr_q];
   assign empty_o       = !(|valid_q);

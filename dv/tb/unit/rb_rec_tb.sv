@@ -46,6 +46,7 @@ module rb_rec_tb;
     bit aborted;
     int got;
     int launched;
+    int published;
   } burst_t;
 
   typedef struct {
@@ -53,6 +54,7 @@ module rb_rec_tb;
     longint   due;
     int       slot;
     int       ch;
+    int       burst;
   } resp_t;
 
   // clock, reset and watchdog
@@ -211,7 +213,7 @@ module rb_rec_tb;
   longint m_published_epoch;
   longint m_published_total;
   longint m_epoch_writes;
-  longint m_epoch_seq_base;
+  longint m_issued_total;
   bit m_error;
   int m_fail_slot;
   int m_later;
@@ -276,6 +278,7 @@ module rb_rec_tb;
       nb.aborted = 0;
       nb.got = 0;
       nb.launched = 0;
+      nb.published = 0;
       free_slots = longint'(ring_size) - 1 - (m_admitted_slots - m_cons_abs);
       if (!ch_enable[it.ch]) begin
         nb.dead = 1;
@@ -321,14 +324,15 @@ module rb_rec_tb;
     end
   endfunction
 
-  // a stop or an error response has settled: every admitted burst that lost a record counts once
+  // A stop or an error response has settled. Without an abort, an admitted burst counts once
+  // when any of its records is not published.
   function automatic void model_settle_stop();
     foreach (bursts[b]) begin
       if (bursts[b].admitted && !bursts[b].dead) begin
         if (bursts[b].aborted) begin
-          // an aborted burst with records still queued may or may not count
-          if (bursts[b].launched < bursts[b].got) drop_max[bursts[b].ch]++;
-        end else if (bursts[b].launched < bursts[b].n) begin
+          // the specification leaves an aborted burst that lost a record open
+          if (bursts[b].published < bursts[b].got) drop_max[bursts[b].ch]++;
+        end else if (bursts[b].published < bursts[b].n) begin
           drop_min[bursts[b].ch]++;
           drop_max[bursts[b].ch]++;
         end
@@ -346,7 +350,6 @@ module rb_rec_tb;
     m_admitted_slots = 0;
     m_published_epoch = 0;
     m_epoch_writes = 0;
-    m_epoch_seq_base = m_published_total;
     m_error = 0;
     m_fail_slot = 0;
     m_later = 0;
@@ -363,6 +366,7 @@ module rb_rec_tb;
     end
     m_running = 0;
     m_published_total = 0;
+    m_issued_total = 0;
     m_axi_errors = 0;
     model_restart();
   endfunction
@@ -467,7 +471,7 @@ module rb_rec_tb;
       return;
     end
     slot = int'(m_epoch_writes % longint'(ring_size));
-    seq = m_epoch_seq_base + m_epoch_writes;
+    seq = m_issued_total;
     expected_addr = longint'({ring_base, 6'b0}) + 64 * longint'(slot);
     // a record whose channel was disabled while it waited may have been discarded
     forever begin
@@ -509,12 +513,14 @@ module rb_rec_tb;
     end
     bursts[e.burst].launched++;
     m_epoch_writes++;
+    m_issued_total++;
     writes_seen++;
     r.resp = (writes_seen - 1 == err_write) ?
         err_resp : (($urandom_range(3) == 0) ? RespExOkay : RespOkay);
     r.due = cycle + $urandom_range(b_delay_max);
     r.slot = slot;
     r.ch = e.it.ch;
+    r.burst = e.burst;
     b_q.push_back(r);
     if (!r.resp[1]) begin
       for (int k = 0; k < 64; k++) begin
@@ -542,6 +548,7 @@ module rb_rec_tb;
       m_prod = (m_prod + 1) % int'(ring_size);
       m_published_epoch++;
       m_published_total++;
+      bursts[r.burst].published++;
     end
   endfunction
 
