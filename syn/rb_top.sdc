@@ -5,14 +5,20 @@ set clock_port clk
 
 # Define the clock
 create_clock -name clk -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Time the ports against a virtual clock of the same period. The layout gives it the latency of
+# the clock tree, so that a port is timed as if a register on the same tree drives or reads it.
+# Port delays on the real clock would count from the clock pin before the tree and break hold on
+# every input once the tree is built.
+create_clock -name clk_port -period $clock_period
+set_clock_uncertainty 50 [all_clocks]
 
 # Constrain data ports
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
-set_input_delay -clock clk -max 900 $data_inputs
-set_input_delay -clock clk -min 50 $data_inputs
-set_output_delay -clock clk -max 900 [all_outputs]
-set_output_delay -clock clk -min 50 [all_outputs]
+set_input_delay -clock clk_port -max 900 $data_inputs
+set_input_delay -clock clk_port -min 50 $data_inputs
+set_output_delay -clock clk_port -max 900 [all_outputs]
+set_output_delay -clock clk_port -min 50 [all_outputs]
 
 # The reset input is asynchronous and released through the synchronizer, so its
 # path into the synchronizer flops is not timed.

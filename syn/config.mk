@@ -1,0 +1,36 @@
+# Layout of one block on asap7
+#
+# DESIGN_NAME picks the block (rb_par or rb_dec) on the command line. The netlist comes from
+# synthesis in build/syn, so the flow's own synthesis is skipped.
+
+RB_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= rb_par
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export SYNTH_NETLIST_FILES = $(RB_HOME)/build/syn/$(DESIGN_NAME)/$(DESIGN_NAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(RB_HOME)/syn/rb_top.sdc
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros of the design
+RB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Pad hold past zero so that routing does not leave small hold violations
+export HOLD_SLACK_MARGIN = 10
