@@ -403,8 +403,9 @@ target, and must be listed in the README's known issues.
        release
      - every record of the second pass, sequence numbers from 0
    * - ``axi_stall_overflow``
-     - write channels not ready for 700 µs while four channels receive eight-message rate-1/2
-       bursts, a one-message burst on another channel, and the next bursts after the stall
+     - write channels not ready for 1 ms while sixteen channels receive eight-message rate-1/2
+       bursts, a one-message burst on another channel, and the next burst of each channel after
+       the stall
      - each cut burst a prefix and counted in ``OVERFLOW`` and ``ABORTED``, ``OVERFLOW`` cause,
        the other records whole
    * - ``pm_wrap_r12``
