@@ -5,7 +5,11 @@ module rb_rst_sync (
     output wire rst_sync_n_o
 );
 
+  // The last stage drives every asynchronous reset of the block, which is the purpose of a
+  // reset synchronizer, so Verilator's mixed-use warning does not apply here.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // assert at once, release after two clocks
   always @(posedge clk or negedge rst_n) begin
