@@ -434,7 +434,7 @@ The long cases run with ``make load``, outside CI, and their results go to the s
      - 64 channels at 1 Msym/s whose one-message bursts end together, 25% write backpressure
      - latency within 100 µs with every final chunk ready at once
    * - ``ring_hold``
-     - full load while software stops advancing ``RING_CONS`` for 350 µs, with a 400-slot ring
+     - full load while software stops advancing ``RING_CONS`` for 500 µs, with a 400-slot ring
      - the ring without room for an eight-message burst for at least 72,000 clocks, bursts
        dropped whole and counted once, ``DROP`` cause, ``RING_RSVD`` 0 at the end, later bursts
        decode
