@@ -64,7 +64,8 @@ Random state
 
 Watchdog
    A run that has not ended after the ``watchdog_clocks`` parameter (by default one million clocks
-   plus four per lane line plus ``tail_clocks``) fails. A lane sample that is not accepted within
+   plus 32 per lane line plus ``tail_clocks``, because the spacing rule can hold each line up to
+   32 clocks in an order other than round-robin) fails. A lane sample that is not accepted within
    20,000 clocks, an APB transfer without ``pready`` within 5,000 clocks and a poll that does not
    match within 500,000 clocks are errors.
 

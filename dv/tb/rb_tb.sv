@@ -901,7 +901,7 @@ module rb_tb;
       lines = u_lane0.line_count() > u_lane1.line_count() ? u_lane0.line_count()
           : u_lane1.line_count();
       idle = 64'd100 - longint'(gaps);
-      watchdog_clocks = 1000000 + 4 * lines * 100 / idle + longint'(tail_clocks);
+      watchdog_clocks = 1000000 + 32 * lines * 100 / idle + longint'(tail_clocks);
     end
     $display(
         "tb: exact %0d, backpressure %0d%%, gaps %0d%%, latency limit %.1f us, watchdog %0d clocks, case seed %0d",
