@@ -77,7 +77,8 @@ module rb_det_chk #(
   end
 
   // Remember the arm event each consumption takes and, for a valid header, the last payload
-  // symbol of the burst.
+  // symbol of the burst. An abort taken in the payload (soft-buffer overflow) ends the hold,
+  // because it re-arms at once and a_abort_rearm checks that re-arm.
   assign take_abort = pend_abort[mb_take_ch];
 
   always @(posedge clk or negedge rst_n) begin
@@ -95,7 +96,9 @@ module rb_det_chk #(
         if (start[c] || (seed && seed_ch == 5'(c))) begin
           held[c] <= 1'b0;
           gate_end[c] <= seed_hdr + 16'd31;
-        end else if (mb_take && mb_take_ch == 5'(c) && gated[c] && !pend_abort[c] && !held[c]) begin
+        end else if (mb_take && mb_take_ch == 5'(c) && gated[c] && pend_abort[c]) begin
+          held[c] <= 1'b0;
+        end else if (mb_take && mb_take_ch == 5'(c) && gated[c] && !held[c]) begin
           held[c] <= 1'b1;
           gate_end[c] <= gate_end[c] + 16'(pend_len[c]);
         end
@@ -212,9 +215,14 @@ module rb_det_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !cordic_in |-> ##CORDIC_LAT !cordic_out)
   else $error("det: CORDIC result without an operation");
 
+  // An item whose channel is disabled after it took its CORDIC slot is dropped at the peak
+  // pick's context read, so its result is left unused there.
   a_cordic_align :
-  assert property (@(posedge clk) disable iff (!rst_n) cordic_out == ctl_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_valid |-> cordic_out)
   else $error("det: CORDIC result out of step with the peak pick");
+
+  c_cordic_unused :
+  cover property (@(posedge clk) disable iff (!rst_n) cordic_out && !ctl_valid);
 
   // seeds leave a fixed time after the sixth output that follows the crossing
   a_seed_items :
