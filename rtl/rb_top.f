@@ -32,6 +32,13 @@ rtl/lane/rb_hdr.v
 rtl/lane/rb_sbuf_queue.v
 rtl/lane/rb_sbuf.v
 rtl/lane/rb_lane.v
+rtl/dec/rb_dec_tkq.v
+rtl/dec/rb_dec_sched.v
+rtl/dec/rb_dec_fetch.v
+rtl/dec/rb_dec_best4.v
+rtl/dec/rb_dec_acs.v
+rtl/dec/rb_dec_trace.v
+rtl/dec/rb_dec_out.v
 rtl/dec/rb_dec.v
 rtl/par/rb_par_crc.v
 rtl/par/rb_par_enc.v

@@ -10,4 +10,5 @@ dv/sva/rb_ing_chk.sv
 dv/sva/rb_tim_chk.sv
 dv/sva/rb_rec_chk.sv
 dv/sva/rb_sbuf_chk.sv
+dv/sva/rb_dec_chk.sv
 dv/sva/rb_bind.sv
