@@ -28,17 +28,22 @@ module rb_ing_chk #(
 
   wire accept = tvalid && tready;
   wire in_lane = tuser[5] == lane_bit;
-  wire must_wait = accept && in_lane && enable[tuser[4:0]] && busy[tuser[4:0]];
+  wire must_wait = tvalid && in_lane && enable[tuser[4:0]] && busy[tuser[4:0]];
 
   // no sample is accepted in reset
   a_reset_ready :
   assert property (@(posedge clk) !rst_n |-> !tready)
   else $error("ing: tready high in reset");
 
-  // tready falls only for a sample that has to wait for its channel
-  a_ready_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) tready ##1 !tready |-> $past(must_wait))
-  else $error("ing: tready fell without a spacing hold");
+  // tready is low only for a presented sample that has to wait for its channel
+  a_ready_low :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !tready |-> must_wait)
+  else $error("ing: tready low without a spacing hold");
+
+  // a sample that has to wait is never taken
+  a_no_early :
+  assert property (@(posedge clk) disable iff (!rst_n) must_wait |-> !tready)
+  else $error("ing: sample taken inside its channel's spacing");
 
   // a held sample waits at most until its channel's 32 clocks are over
   a_ready_back :

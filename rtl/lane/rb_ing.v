@@ -68,11 +68,7 @@ module rb_ing #(
   endfunction
 
   // accept stage
-  reg ready_q;
-  reg hold_valid_q;
-  reg [CH_W-1:0] hold_ch_q;
-  reg [SMP_W-1:0] hold_i_q;
-  reg [SMP_W-1:0] hold_q_q;
+  reg run_q;
   reg lane_err_q;
 
   // spacing timer, one slot per clock of the last 32
@@ -81,35 +77,33 @@ module rb_ing #(
   reg [CH_W-1:0] slot_ch_q[0:NCH-1];
   reg [NCH-1:0] busy_q;
 
-  wire accept = s_axis_tvalid && ready_q;
-  wire in_lane = s_axis_tuser[CH_W] == LANE_BIT;
-
   // release the channel that entered 32 clocks ago
-  wire [   NCH-1:0] release_mask = slot_used_q[slot_q] ? ({{(NCH - 1) {1'b0}}, 1'b1} << slot_ch_q[slot_q]) :
+  wire [NCH-1:0] release_mask = slot_used_q[slot_q] ? ({{(NCH - 1) {1'b0}}, 1'b1} << slot_ch_q[slot_q]) :
       {NCH{1'b0}};
   wire [NCH-1:0] busy_now = busy_q & ~release_mask;
 
-  // take the held sample first, while the lane is stalled
-  wire cand_valid = hold_valid_q || (accept && in_lane);
-  wire [CH_W-1:0] cand_ch = hold_valid_q ? hold_ch_q : s_axis_tuser[CH_W-1:0];
-  wire [SMP_W-1:0] cand_i = hold_valid_q ? hold_i_q : s_axis_tdata[SMP_W-1:0];
-  wire [SMP_W-1:0] cand_q = hold_valid_q ? hold_q_q : s_axis_tdata[Q_LSB+:SMP_W];
+  // Hold a sample whose channel entered within the last 32 clocks by keeping tready low while
+  // it is presented, so the lane never takes a sample it cannot pass on.
+  wire [CH_W-1:0] cand_ch = s_axis_tuser[CH_W-1:0];
+  wire [SMP_W-1:0] cand_i = s_axis_tdata[SMP_W-1:0];
+  wire [SMP_W-1:0] cand_q = s_axis_tdata[Q_LSB+:SMP_W];
+  wire in_lane = s_axis_tuser[CH_W] == LANE_BIT;
   wire cand_enabled = rg_ch_enable_i[cand_ch];
-  wire issue = cand_valid && cand_enabled && !busy_now[cand_ch];
-  wire hold_next = cand_valid && cand_enabled && busy_now[cand_ch];
+  wire cand_wait = s_axis_tvalid && in_lane && cand_enabled && busy_now[cand_ch];
+  wire ready = run_q && !cand_wait;
+  wire accept = s_axis_tvalid && ready;
+  wire issue = accept && in_lane && cand_enabled;
   wire [NCH-1:0] issue_mask = issue ? ({{(NCH - 1) {1'b0}}, 1'b1} << cand_ch) : {NCH{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q      <= 1'b0;
-      hold_valid_q <= 1'b0;
-      lane_err_q   <= 1'b0;
-      slot_q       <= {CH_W{1'b0}};
-      slot_used_q  <= {NCH{1'b0}};
-      busy_q       <= {NCH{1'b0}};
+      run_q       <= 1'b0;
+      lane_err_q  <= 1'b0;
+      slot_q      <= {CH_W{1'b0}};
+      slot_used_q <= {NCH{1'b0}};
+      busy_q      <= {NCH{1'b0}};
     end else begin
-      ready_q             <= !hold_next;
-      hold_valid_q        <= hold_next;
+      run_q               <= 1'b1;
       lane_err_q          <= accept && !in_lane;
       slot_q              <= slot_q + 1'b1;
       slot_used_q[slot_q] <= issue;
@@ -118,18 +112,13 @@ module rb_ing #(
   end
 
   always @(posedge clk) begin
-    if (hold_next) begin
-      hold_ch_q <= cand_ch;
-      hold_i_q  <= cand_i;
-      hold_q_q  <= cand_q;
-    end
     slot_ch_q[slot_q] <= cand_ch;
   end
 
   // tuser 7:6 and the tdata gaps carry nothing
   wire unused_lane_bits = &{1'b0, s_axis_tuser[7:6], s_axis_tdata[15:12], s_axis_tdata[31:28], rg_agc_i[31:21]};
 
-  assign s_axis_tready = ready_q;
+  assign s_axis_tready = ready;
   assign ig_lane_err_o = lane_err_q;
 
   // issue stage, gain read
