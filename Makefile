@@ -55,12 +55,13 @@ VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim)
 
-.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab tool-versions tools-present \
-	clean FORCE
+.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab formal mutants tool-versions \
+	tools-present clean FORCE
 
 all: lint test elab
 
 include tools/tools.mk
+include tools/synth.mk
 -include dv/model/model.mk
 
 # lint
@@ -197,6 +198,31 @@ $(RESULTS)/load_alone.compare.result: $(RESULTS)/full_load.top-verilator.result 
 	       > $(RESULTS)/load_alone.compare.log 2>&1; then \
 	  echo PASS > $@; else echo FAIL > $@; fi
 	@echo "$$(cat $@) load_alone.compare"
+
+# Prove the decoder scheduler at four channels, then reach its cover points. sby exits
+# non-zero on a failed or undecided proof.
+FORMAL_BUILD := $(BUILD)/formal
+
+formal:
+	@echo "formal: decoder scheduler, prove"
+	@mkdir -p $(FORMAL_BUILD)
+	sby -f -d $(FORMAL_BUILD)/prove formal/rb_dec_sched.sby prove > $(FORMAL_BUILD)/prove.log 2>&1 \
+	  || { tail -n 20 $(FORMAL_BUILD)/prove.log; exit 1; }
+	@tail -n 2 $(FORMAL_BUILD)/prove.log
+	@echo "formal: decoder scheduler, cover"
+	sby -f -d $(FORMAL_BUILD)/cover formal/rb_dec_sched.sby cover > $(FORMAL_BUILD)/cover.log 2>&1 \
+	  || { tail -n 20 $(FORMAL_BUILD)/cover.log; exit 1; }
+	@tail -n 2 $(FORMAL_BUILD)/cover.log
+
+# Apply each deliberate test bug of the mutant table to a copy and run its test there.
+MUTANT_UNITS ?= ing,tim,det,car,hdr,sbuf,dec,par,rec,reg
+MUTANT_JOBS ?= 2
+# Survivors that still wait for a new test, each in the README's known issues.
+MUTANT_KNOWN ?=
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) \
+	  --known "$(MUTANT_KNOWN)"
 
 tool-versions:
 	@for tool in $(TOOL_VERSIONS); do $$tool --version; done

@@ -5,6 +5,7 @@ These are deliberate test bugs: each row of the table is one fault applied to a
 copy of the design, never to the product.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -14,7 +15,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # fixed fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -180,43 +181,66 @@ def apply(row, root):
     return True
 
 
+def run_one(row, tracked):
+    """Run one mutant in its own copy and return its status."""
+    root = os.path.join("build", "mutants", "m%s" % row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+    for name in tracked:
+        target = os.path.join(root, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(name, target)
+    if not apply(row, root):
+        return "gone"
+    kind, name = row["test"].split(":", 1)
+    if kind == "unit":
+        build = ["make", "-C", root, "build/unit/%s/unit_tb" % name]
+        result = "build/test/%s.unit-verilator.result" % name
+    else:
+        build = ["make", "-C", root, "build/rb_tb/rb_tb"]
+        result = "build/test/%s.top-verilator.result" % name
+    if subprocess.run(build, capture_output=True, text=True).returncode != 0:
+        return "build-error"
+    subprocess.run(["make", "-C", root, result], capture_output=True, text=True)
+    try:
+        with open(os.path.join(root, result)) as handle:
+            verdict = handle.read().strip()
+    except OSError:
+        return "no-result"
+    shutil.rmtree(root, ignore_errors=True)
+    return "survived" if verdict == "PASS" else "killed"
+
+
 def run(args):
     table = read_table()
-    results = []
     tracked = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
-    for row in table:
-        if args.units and row["unit"] not in args.units.split(","):
-            continue
-        root = os.path.join("build", "mutants", "m%s" % row["id"])
-        shutil.rmtree(root, ignore_errors=True)
-        for name in tracked:
-            target = os.path.join(root, name)
-            os.makedirs(os.path.dirname(target), exist_ok=True)
-            shutil.copy2(name, target)
-        if not apply(row, root):
-            print("mutant %s: line gone, no run" % row["id"])
-            results.append((row["id"], "gone"))
-            continue
-        kind, name = row["test"].split(":", 1)
-        if kind == "unit":
-            build = ["make", "-C", root, "build/unit/%s/unit_tb" % name]
-            result = "build/test/%s.unit-verilator.result" % name
-        else:
-            build = ["make", "-C", root, "build/rb_tb/rb_tb"]
-            result = "build/test/%s.top-verilator.result" % name
-        print("mutant %s (%s %s:%s) against %s" % (row["id"], row["unit"], row["file"], row["line"], row["test"]), flush=True)
-        if subprocess.run(build, capture_output=True, text=True).returncode != 0:
-            status = "build-error"
-        else:
-            subprocess.run(["make", "-C", root, result], capture_output=True, text=True)
-            with open(os.path.join(root, result)) as handle:
-                verdict = handle.read().strip()
-            status = "survived" if verdict == "PASS" else "killed"
-        print("mutant %s: %s" % (row["id"], status), flush=True)
-        results.append((row["id"], status))
-    survivors = [r for r in results if r[1] == "survived"]
-    print("%d killed, %d survived" % (sum(1 for r in results if r[1] == "killed"), len(survivors)))
-    return 1 if survivors else 0
+    rows = [r for r in table if not args.units or r["unit"] in args.units.split(",")]
+    known = set(args.known.split(",")) if args.known else set()
+    statuses = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for row in rows:
+            if row.get("waiver"):
+                print("mutant %s: waived (%s)" % (row["id"], row["waiver"]), flush=True)
+                statuses[row["id"]] = "waived"
+                continue
+            print("mutant %s (%s %s:%s %s) against %s" % (row["id"], row["unit"], row["file"], row["line"],
+                                                        row["kind"], row["test"]), flush=True)
+            futures[pool.submit(run_one, row, tracked)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            statuses[row["id"]] = future.result()
+            print("mutant %s: %s" % (row["id"], statuses[row["id"]]), flush=True)
+    counts = {}
+    for status in statuses.values():
+        counts[status] = counts.get(status, 0) + 1
+    print("mutants: " + ", ".join("%d %s" % (n, k) for k, n in sorted(counts.items())))
+    unexpected = [i for i, st in statuses.items() if st in ("survived", "no-result") and i not in known]
+    for ident in sorted(known):
+        if statuses.get(ident) == "killed":
+            print("note: mutant %s is killed now and can leave the known survivors" % ident)
+    if unexpected:
+        print("survivors outside the known list: " + ", ".join(sorted(unexpected, key=int)))
+    return 1 if unexpected else 0
 
 
 def main():
@@ -227,6 +251,8 @@ def main():
     p_draw.add_argument("--seed", type=int, default=20261220)
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
+    p_run.add_argument("--jobs", type=int, default=2)
+    p_run.add_argument("--known", default="", help="comma-separated ids of known survivors")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
