@@ -348,7 +348,7 @@ module rb_det_ctl #(
   assign live_s23 = valid_s23 && rg_ch_enable_i[ch_s23]
       && (rg_ch_epoch_i[ch_s23*RB_EPOCH_W+:RB_EPOCH_W] == epoch_s23);
   assign crossing = full_s23 && !final_s23 && (energy_s23 != 0)
-      && ({mag_s23, 16'd0} >= thr_prod_s23);
+      && ({mag_s23, 16'd0} > thr_prod_s23);
   assign better = full_s23 && !final_s23 && (cand_prod_s23 > best_prod_s23);
   assign to_gate = sym_s23 - gate;
 
