@@ -53,6 +53,96 @@ bind rb_top rb_axi_wr_chk u_axi_chk (
     .bready (m_axi_bready)
 );
 
+bind rb_car rb_car_chk u_car_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (rg_ch_start_i),
+    .item      (tm_valid_i),
+    .item_ch   (tm_ch_i),
+    .post      (mb_post),
+    .post_ch   (dt_cs_ch_i),
+    .mb_valid  (mb_pend_q),
+    .take      (mb_take),
+    .take_ch   (ch_c0),
+    .take_stale(seed_stale_c0),
+    .take_gap  (seed_gap_c0),
+    .burst     (start_c1),
+    .burst_ch  (ch_c1),
+    .out       (cr_valid_o),
+    .out_ch    (cr_ch_o),
+    .out_pos   (cr_pos_o)
+);
+
+bind rb_hdr rb_hdr_chk u_hdr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (rg_ch_start_i),
+    .launch       (launch_h1),
+    .launch_ch    (ch_h1),
+    .res_post     (res_we),
+    .res_post_ch  (res_waddr),
+    .res_take     (commit_live_h1 && (state_h1 == ST_WAIT)),
+    .res_take_ch  (ch_h1),
+    .res_event    (result_commit),
+    .pay_event    (event_live),
+    .decoder_valid(u_res.decision_valid),
+    .snr_valid    (u_res.snr_valid),
+    .pay_step     (commit_live_h1 && payload_h1),
+    .pay_phase    (cur_phase_h1),
+    .pay_mask     (mask_h1),
+    .wr_valid     (sp_wr_valid_o),
+    .wr_ch        (sp_wr_ch_o),
+    .wr_addr      (sp_wr_addr_o),
+    .tk_valid     (sp_tk_valid_o),
+    .tk_ch        (sp_tk_ch_o),
+    .bd_valid     (sp_bd_valid_o),
+    .bd_ch        (sp_bd_ch_o),
+    .bd_start     (sp_bd_start_o),
+    .ab_valid     (sp_ab_valid_o),
+    .ab_ch        (sp_ab_ch_o),
+    .ab_resume    (sp_ab_resume_o),
+    .free_valid   (dc_free_valid_i),
+    .free_ch      (dc_free_ch_i),
+    .free_ptr     (dc_free_ptr_i),
+    .arm_valid    (sp_arm_valid_o),
+    .arm_ch       (sp_arm_ch_o),
+    .arm_abort    (sp_arm_abort_o)
+);
+
+bind rb_det rb_det_chk #(
+    .LANE(LANE)
+) u_det_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (rg_ch_start_i),
+    .arm_post  (sp_arm_valid_i),
+    .arm_ch    (sp_arm_ch_i),
+    .arm_abort (sp_arm_abort_i),
+    .arm_len   (sp_arm_len_i),
+    .mb_valid  (u_ctl.mb_valid_q),
+    .mb_take   (u_ctl.take_s21),
+    .mb_take_ch(u_ctl.it_ch_i),
+    .item      (keep_s0),
+    .item_ch   (ch_s0),
+    .item_final(final_s0),
+    .cordic_in (valid_q[CORDIC_IN]),
+    .cordic_out(cordic_valid),
+    .ctl_valid (u_ctl.valid_s22),
+    .open      (u_ctl.open_s24),
+    .rearm     (u_ctl.rearm_s24),
+    .timeout   (u_ctl.timeout_s24),
+    .lost      (u_ctl.lost_s24),
+    .event_ch  (u_ctl.ch_s24),
+    .event_sym (u_ctl.sym_s23),
+    .seed      (dt_cs_valid_o),
+    .seed_ch   (dt_cs_ch_o),
+    .seed_hdr  (dt_cs_hdr_sym_o),
+    .tseed     (dt_tseed_valid_o),
+    .tseed_ch  (dt_tseed_ch_o),
+    .stat      (dt_st_valid_o),
+    .stat_ch   (dt_st_ch_o)
+);
+
 bind rb_par rb_par_chk #(
     .OUT_DEPTH(OUT_DEPTH),
     .ITEM_W   (ITEM_W)
@@ -135,96 +225,6 @@ bind rb_reg rb_reg_chk #(
     .ring_enable(rg_ring_enable_o),
     .ring_start(rg_ring_start_o),
     .ring_idle(rc_ring_idle_i)
-);
-
-bind rb_det rb_det_chk #(
-    .LANE(LANE)
-) u_det_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .start     (rg_ch_start_i),
-    .arm_post  (sp_arm_valid_i),
-    .arm_ch    (sp_arm_ch_i),
-    .arm_abort (sp_arm_abort_i),
-    .arm_len   (sp_arm_len_i),
-    .mb_valid  (u_ctl.mb_valid_q),
-    .mb_take   (u_ctl.take_s21),
-    .mb_take_ch(u_ctl.it_ch_i),
-    .item      (keep_s0),
-    .item_ch   (ch_s0),
-    .item_final(final_s0),
-    .cordic_in (valid_q[CORDIC_IN]),
-    .cordic_out(cordic_valid),
-    .ctl_valid (u_ctl.valid_s22),
-    .open      (u_ctl.open_s24),
-    .rearm     (u_ctl.rearm_s24),
-    .timeout   (u_ctl.timeout_s24),
-    .lost      (u_ctl.lost_s24),
-    .event_ch  (u_ctl.ch_s24),
-    .event_sym (u_ctl.sym_s23),
-    .seed      (dt_cs_valid_o),
-    .seed_ch   (dt_cs_ch_o),
-    .seed_hdr  (dt_cs_hdr_sym_o),
-    .tseed     (dt_tseed_valid_o),
-    .tseed_ch  (dt_tseed_ch_o),
-    .stat      (dt_st_valid_o),
-    .stat_ch   (dt_st_ch_o)
-);
-
-bind rb_car rb_car_chk u_car_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .start     (rg_ch_start_i),
-    .item      (tm_valid_i),
-    .item_ch   (tm_ch_i),
-    .post      (mb_post),
-    .post_ch   (dt_cs_ch_i),
-    .mb_valid  (mb_pend_q),
-    .take      (mb_take),
-    .take_ch   (ch_c0),
-    .take_stale(seed_stale_c0),
-    .take_gap  (seed_gap_c0),
-    .burst     (start_c1),
-    .burst_ch  (ch_c1),
-    .out       (cr_valid_o),
-    .out_ch    (cr_ch_o),
-    .out_pos   (cr_pos_o)
-);
-
-bind rb_hdr rb_hdr_chk u_hdr_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .start        (rg_ch_start_i),
-    .launch       (launch_h1),
-    .launch_ch    (ch_h1),
-    .res_post     (res_we),
-    .res_post_ch  (res_waddr),
-    .res_take     (commit_live_h1 && (state_h1 == ST_WAIT)),
-    .res_take_ch  (ch_h1),
-    .res_event    (result_commit),
-    .pay_event    (event_live),
-    .decoder_valid(u_res.decision_valid),
-    .snr_valid    (u_res.snr_valid),
-    .pay_step     (commit_live_h1 && payload_h1),
-    .pay_phase    (cur_phase_h1),
-    .pay_mask     (mask_h1),
-    .wr_valid     (sp_wr_valid_o),
-    .wr_ch        (sp_wr_ch_o),
-    .wr_addr      (sp_wr_addr_o),
-    .tk_valid     (sp_tk_valid_o),
-    .tk_ch        (sp_tk_ch_o),
-    .bd_valid     (sp_bd_valid_o),
-    .bd_ch        (sp_bd_ch_o),
-    .bd_start     (sp_bd_start_o),
-    .ab_valid     (sp_ab_valid_o),
-    .ab_ch        (sp_ab_ch_o),
-    .ab_resume    (sp_ab_resume_o),
-    .free_valid   (dc_free_valid_i),
-    .free_ch      (dc_free_ch_i),
-    .free_ptr     (dc_free_ptr_i),
-    .arm_valid    (sp_arm_valid_o),
-    .arm_ch       (sp_arm_ch_o),
-    .arm_abort    (sp_arm_abort_o)
 );
 
 bind rb_ing rb_ing_chk u_ing_chk (
@@ -423,4 +423,22 @@ bind rb_dec rb_dec_chk u_dec_chk (
     .st_inc         (dc_st_inc_o),
     .st_ch          (dc_st_ch_o),
     .busy           (dc_busy_o)
+);
+
+// decoder occupancy: clocks with a chunk in the ACS array
+bind rb_dec rb_load_probe u_occupancy_probe (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .active    (ac_valid),
+    .fill_valid(1'b0),
+    .fill      (11'd0)
+);
+
+// soft-buffer fill in steps at every word write
+bind rb_hdr rb_load_probe u_fill_probe (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .active    (1'b0),
+    .fill_valid(write_h1),
+    .fill      (fill_h1)
 );

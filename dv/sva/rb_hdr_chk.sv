@@ -104,7 +104,7 @@ module rb_hdr_chk #(
           end else if (wr_valid && wr_ch == 5'(c)) begin
             next_ptr[c] <= next_ptr[c] + 11'd4;
           end
-          if (free_valid && free_ch == 5'(c) && 11'(next_ptr[c] - free_ptr) <= 11'(BUF_STEPS)) begin
+          if (free_valid && free_ch == 5'(c) && (next_ptr[c] - free_ptr) <= 11'(BUF_STEPS)) begin
             free[c] <= free_ptr;
           end
         end

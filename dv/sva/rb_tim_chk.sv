@@ -71,8 +71,8 @@ module rb_tim_chk #(
           posts[c] <= '0;
           takes[c] <= '0;
         end else begin
-          if (seed_post && seed_post_ch == c) posts[c] <= posts[c] + 1'b1;
-          if (seed_take && seed_take_ch == c) takes[c] <= takes[c] + 1'b1;
+          if (seed_post && seed_post_ch == 5'(c)) posts[c] <= posts[c] + 1'b1;
+          if (seed_take && seed_take_ch == 5'(c)) takes[c] <= takes[c] + 1'b1;
         end
       end
     end
@@ -86,7 +86,7 @@ module rb_tim_chk #(
       for (int c = 0; c < CHANNELS; c++) begin
         if (start[c]) begin
           seen[c] <= 1'b0;
-        end else if (tm_valid && tm_ch == c) begin
+        end else if (tm_valid && tm_ch == 5'(c)) begin
           seen[c] <= 1'b1;
           last_phase[c] <= tm_phase;
           last_tseq[c] <= tm_tseq;
@@ -168,7 +168,7 @@ module rb_tim_chk #(
 
       a_out_spacing :
       assert property (@(posedge clk) disable iff (!rst_n)
-        tm_valid && tm_ch == c |=> !(tm_valid && tm_ch == c) [* SPACING-1])
+        tm_valid && tm_ch == c |=> !(tm_valid && tm_ch == 5'(c)) [* SPACING-1])
       else $error("tim ch %0d: two outputs within %0d clocks", c, SPACING);
 
       // on-time k, mid k, on-time k+1: no symbol index skipped or repeated
@@ -210,7 +210,7 @@ module rb_tim_chk #(
 
       c_mb_meet :
       cover property (@(posedge clk) disable iff (!rst_n)
-        seed_post && seed_post_ch == c && seed_take && seed_take_ch == c);
+        seed_post && seed_post_ch == c && seed_take && seed_take_ch == 5'(c));
     end
   endgenerate
 
