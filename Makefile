@@ -228,7 +228,7 @@ tool-versions:
 	@for tool in $(TOOL_VERSIONS); do $$tool --version; done
 
 tools-present:
-	@for tool in $(VERILATOR) $(SLANG) $(SIM_TOOL) $(ELAB_TOOL) $(PYTHON); do \
+	@for tool in $(VERILATOR) $(SLANG) $(SIM_TOOL) $(ELAB_TOOL) $(PYTHON) sby git; do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
 	done
 	@echo "tools present"
