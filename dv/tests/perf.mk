@@ -1,0 +1,93 @@
+# Receiver performance runs, outside CI
+
+PERF_BUILD := build/perf
+PERF_CASES := $(PERF_BUILD)/cases
+PERF_LOGS := $(PERF_BUILD)/test
+PERF_TB := $(PERF_BUILD)/tb/rb_tb
+PERF_PROBE_TB := $(PERF_BUILD)/probe/rb_tb
+PERF_TIMEOUT ?= 3600
+PERF_JOBS ?= 4
+PERF_SCRIPT := dv/model/perf.py
+
+# Floating-point receiver's Eb/N0 at 1% message error rate, from the specification's Receiver
+# parameters, Baselines.
+MER_BASELINE_DB ?= 3.50
+
+PERF_MER_4M := perf_mer_4m_350 perf_mer_4m_380 perf_mer_4m_410 perf_mer_4m_440
+PERF_MER_1M := perf_mer_1m_380 perf_mer_1m_440
+PERF_DETECT := perf_detect_4m perf_detect_mixed
+
+.PHONY: perf perf-mer perf-mer-1m perf-detect perf-false perf-jitter perf-idle perf-runs
+
+perf: perf-mer perf-detect perf-false perf-jitter perf-idle
+
+# testbenches without and with the loop probe
+$(PERF_TB):
+	@echo "build rb_tb for the performance runs"
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_tb -f $(TB_LIST) --Mdir $(@D) -o rb_tb \
+	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+
+$(PERF_PROBE_TB):
+	@echo "build rb_tb with the loop probe"
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_tb -f $(TB_LIST) dv/sva/rb_probe.sv \
+	  --Mdir $(@D) -o rb_tb > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+
+# Generate a case, with its own final register reads for the detection counts.
+$(PERF_CASES)/%/expected.txt: $(TOP_CASE_SRC)/%.json $(filter-out $(PERF_SCRIPT),$(wildcard dv/model/*.py))
+	$(PYTHON) dv/model/rbgen.py $< $(PERF_CASES)/$*
+	$(PYTHON) $(PERF_SCRIPT) reads $(PERF_CASES)/$*
+
+# Run a case to its log. The testbench's verdict is not used: the figures are read from the log,
+# and a log without the testbench's closing lines fails its figure.
+# $(1) testbench, $(2) case
+define perf_case
+	@echo "run $(2) (seed $(SEED))"
+	@mkdir -p $(@D) $(PERF_LOGS)/$(2).probe
+	@timeout $(PERF_TIMEOUT) stdbuf -oL $(1) +case=$(PERF_CASES)/$(2) +seed=$(SEED) +max_errors=1000000 \
+	  +probe=$(PERF_LOGS)/$(2).probe $(VL_RUN_FLAGS) > $@.part 2>&1; echo "exit $$?" >> $@.part
+	@mv $@.part $@
+	@echo "done $(2)"
+endef
+
+$(PERF_LOGS)/perf_jitter.log: $(PERF_CASES)/perf_jitter/expected.txt | $(PERF_PROBE_TB)
+	$(call perf_case,$(PERF_PROBE_TB),perf_jitter)
+
+$(PERF_LOGS)/%.log: $(PERF_CASES)/%/expected.txt | $(PERF_TB)
+	$(call perf_case,$(PERF_TB),$*)
+
+perf-runs: $(PERF_NAMES:%=$(PERF_LOGS)/%.log)
+
+define perf_run
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f dv/tests/perf.mk -j $(PERF_JOBS) \
+	  perf-runs PERF_NAMES="$(1)"
+endef
+
+perf-mer:
+	$(call perf_run,$(PERF_MER_4M))
+	$(PYTHON) $(PERF_SCRIPT) mer --baseline $(MER_BASELINE_DB) --target 0.7 \
+	  $(foreach c,$(PERF_MER_4M),$(TOP_CASE_SRC)/$(c).json $(PERF_LOGS)/$(c).log)
+
+perf-mer-1m:
+	$(call perf_run,$(PERF_MER_1M))
+	$(PYTHON) $(PERF_SCRIPT) mer --baseline $(MER_BASELINE_DB) --target 0.7 \
+	  $(foreach c,$(PERF_MER_1M),$(TOP_CASE_SRC)/$(c).json $(PERF_LOGS)/$(c).log)
+
+perf-detect:
+	$(call perf_run,$(PERF_DETECT))
+	$(PYTHON) $(PERF_SCRIPT) detect --target 99 \
+	  $(foreach c,$(PERF_DETECT),$(PERF_CASES)/$(c) $(PERF_LOGS)/$(c).log)
+
+perf-false:
+	$(call perf_run,perf_false)
+	$(PYTHON) $(PERF_SCRIPT) false --target 2 $(PERF_CASES)/perf_false $(PERF_LOGS)/perf_false.log
+
+perf-jitter:
+	$(call perf_run,perf_jitter)
+	$(PYTHON) $(PERF_SCRIPT) jitter --margin 25 $(PERF_CASES)/perf_jitter \
+	  $(PERF_LOGS)/perf_jitter.log $(PERF_LOGS)/perf_jitter.probe
+
+perf-idle:
+	$(call perf_run,perf_idle)
+	$(PYTHON) $(PERF_SCRIPT) idle $(PERF_CASES)/perf_idle $(PERF_LOGS)/perf_idle.log
