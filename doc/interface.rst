@@ -762,6 +762,22 @@ Carrier loop
    clamp, and then θ to θ + f + e·2^−kp. At the reset values and a noiseless burst at the AGC
    target the loop has a noise bandwidth B_L·T of about 0.01 and a damping of about 1.
 
+Loop jitter
+   In linear theory a loop's detector gives e = K·x + n for an estimate error x, where K is the
+   detector's slope and n a noise whose spectrum at zero frequency (its autocorrelation summed
+   over all lags) is S. The estimate then varies with σ_x² = S·Σh_k² = 2·B_L·T·S/K², where h is
+   the closed loop's response from n to the estimate, once per symbol. In cycles the carrier loop
+   adds e·2^(−ki−16) to f and f + e·2^(−kp−16) to θ, and its error has K = 2π·A per cycle and
+   S = σ², for a matched-filter peak A and a noise variance σ² on each rail. In symbols the timing
+   loop moves the interpolants by (v + u shifted right by kp) / ``CH_STEP`` a symbol, so its
+   gains on e are 2^(−20−kp) and 2^(−20−ki). For the Gardner error with ideal root-raised-cosine
+   filters at Es/N0 10 dB and a unit peak, K is 0.97 per symbol and S about 0.037, and they scale
+   with A² and A⁴. At the reset values, A = 1024 and Es/N0 10 dB, the timing loop has
+   B_L·T = 0.0024 and 0.0137 symbol rms, and the carrier loop B_L·T = 0.0146 and 0.038 rad rms.
+   Because the AGC holds signal and noise together at the target, A is smaller in noise (about
+   900 at 10 dB and 4 Msym/s) and both loops are narrower. The jitter run takes A and σ from the
+   derotated symbols and compares with the theory at that point.
+
 Lock
    From the first header symbol, the lock detector updates a = a + 2^−6·(I^2 − Q^2 − a) and
    b = b + 2^−6·(I^2 + Q^2 − b) for every derotated symbol I + jQ, both starting from zero. The

@@ -237,12 +237,13 @@ def idle(args):
 
 def noise_gain(proportional, integral, loop_gain, steps=400000):
     """Sum of squares of the closed loop's response from the detector noise to the loop's
-    estimate: x(k+1) = x(k) + f(k) + p·e(k), f(k+1) = f(k) + i·e(k), e(k) = n(k) − L·x(k)."""
+    estimate: f(k+1) = f(k) + i·e(k), x(k+1) = x(k) + f(k+1) + p·e(k), e(k) = n(k) − L·x(k)."""
     x = f = 0.0
     total = 0.0
     for k in range(steps):
         e = (1.0 if k == 0 else 0.0) - loop_gain * x
-        x, f = x + f + proportional * e, f + integral * e
+        f += integral * e
+        x += f + proportional * e
         total += x * x
         if k > 1000 and abs(x) < 1e-12 and abs(f) < 1e-14:
             break
@@ -356,11 +357,9 @@ def jitter(args):
     slope, spectrum = gardner_statistics(esn0, np.random.default_rng(args.seed))
     gain = amp ** 2 * slope
     p, i = 2.0 ** -(20 + tim_kp), 2.0 ** -(20 + tim_ki)
-    tim_sum = noise_gain(p, i, gain * 1.0)
-    tim_theory = math.sqrt(spectrum * amp ** 4 * tim_sum * 1.0)
-    tim_bl = 0.5 * tim_sum * (gain * p) ** 2 / (gain * p) ** 2 * 1.0
-    # B_L·T is half the sum of squares of the response to a unit timing input
-    tim_bl = 0.5 * noise_gain(p, i, gain) * gain ** 2
+    tim_sum = noise_gain(p, i, gain)
+    tim_theory = math.sqrt(spectrum * amp ** 4 * tim_sum)
+    tim_bl = 0.5 * tim_sum * gain ** 2
     print("  timing: Gardner slope %.3f and noise spectrum %.4f at a unit peak, loop B_L·T %.5f, "
           "theory %.4f symbol rms" % (slope, spectrum, tim_bl, tim_theory))
 
