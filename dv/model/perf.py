@@ -333,8 +333,9 @@ def jitter(args):
         segments = [(s, e) for s, e in zip(starts, starts[1:]) if e - s > 2000]
         if len(segments) != len(own):
             raise RunError("channel %d: %d long carrier segments for %d bursts" % (c, len(segments), len(own)))
-        for s, e in segments:
-            sel = slice(s + skip, e - 20)
+        for (s, e), b in zip(segments, own):
+            length = 32 + 2 * (256 * b["count"] + 6)
+            sel = np.arange(s, e)[(pos[s:e] >= skip) & (pos[s:e] < length - 20)]
             cycles = np.unwrap(theta[sel] / 2.0 ** 32 * 2 * np.pi) / (2 * np.pi)
             k = pos[sel].astype(float)
             fit = np.polyfit(k, cycles, 1)

@@ -1,4 +1,4 @@
-# Receiver performance runs, outside CI
+# Receiver performance runs, outside CI. Run them with -j 4: each case is one simulation.
 
 PERF_BUILD := build/perf
 PERF_CASES := $(PERF_BUILD)/cases
@@ -6,7 +6,6 @@ PERF_LOGS := $(PERF_BUILD)/test
 PERF_TB := $(PERF_BUILD)/tb/rb_tb
 PERF_PROBE_TB := $(PERF_BUILD)/probe/rb_tb
 PERF_TIMEOUT ?= 3600
-PERF_JOBS ?= 4
 PERF_SCRIPT := dv/model/perf.py
 
 # Floating-point receiver's Eb/N0 at 1% message error rate, from the specification's Receiver
@@ -17,7 +16,7 @@ PERF_MER_4M := perf_mer_4m_350 perf_mer_4m_380 perf_mer_4m_410 perf_mer_4m_440
 PERF_MER_1M := perf_mer_1m_380 perf_mer_1m_440
 PERF_DETECT := perf_detect_4m perf_detect_mixed
 
-.PHONY: perf perf-mer perf-mer-1m perf-detect perf-false perf-jitter perf-idle perf-runs
+.PHONY: perf perf-mer perf-mer-1m perf-detect perf-false perf-jitter perf-idle
 
 perf: perf-mer perf-detect perf-false perf-jitter perf-idle
 
@@ -57,37 +56,24 @@ $(PERF_LOGS)/perf_jitter.log: $(PERF_CASES)/perf_jitter/expected.txt | $(PERF_PR
 $(PERF_LOGS)/%.log: $(PERF_CASES)/%/expected.txt | $(PERF_TB)
 	$(call perf_case,$(PERF_TB),$*)
 
-perf-runs: $(PERF_NAMES:%=$(PERF_LOGS)/%.log)
-
-define perf_run
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f dv/tests/perf.mk -j $(PERF_JOBS) \
-	  perf-runs PERF_NAMES="$(1)"
-endef
-
-perf-mer:
-	$(call perf_run,$(PERF_MER_4M))
+perf-mer: $(PERF_MER_4M:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) mer --baseline $(MER_BASELINE_DB) --target 0.7 \
 	  $(foreach c,$(PERF_MER_4M),$(TOP_CASE_SRC)/$(c).json $(PERF_LOGS)/$(c).log)
 
-perf-mer-1m:
-	$(call perf_run,$(PERF_MER_1M))
+perf-mer-1m: $(PERF_MER_1M:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) mer --baseline $(MER_BASELINE_DB) --target 0.7 \
 	  $(foreach c,$(PERF_MER_1M),$(TOP_CASE_SRC)/$(c).json $(PERF_LOGS)/$(c).log)
 
-perf-detect:
-	$(call perf_run,$(PERF_DETECT))
+perf-detect: $(PERF_DETECT:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) detect --target 99 \
 	  $(foreach c,$(PERF_DETECT),$(PERF_CASES)/$(c) $(PERF_LOGS)/$(c).log)
 
-perf-false:
-	$(call perf_run,perf_false)
+perf-false: $(PERF_LOGS)/perf_false.log
 	$(PYTHON) $(PERF_SCRIPT) false --target 2 $(PERF_CASES)/perf_false $(PERF_LOGS)/perf_false.log
 
-perf-jitter:
-	$(call perf_run,perf_jitter)
+perf-jitter: $(PERF_LOGS)/perf_jitter.log
 	$(PYTHON) $(PERF_SCRIPT) jitter --margin 25 $(PERF_CASES)/perf_jitter \
 	  $(PERF_LOGS)/perf_jitter.log $(PERF_LOGS)/perf_jitter.probe
 
-perf-idle:
-	$(call perf_run,perf_idle)
+perf-idle: $(PERF_LOGS)/perf_idle.log
 	$(PYTHON) $(PERF_SCRIPT) idle $(PERF_CASES)/perf_idle $(PERF_LOGS)/perf_idle.log
