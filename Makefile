@@ -34,10 +34,7 @@ TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 re
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12
 SIM_CASES ?= one_burst_r12
-KNOWN_FAIL ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
-	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
-	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 \
-	full_load full_load_alone latency_1msym ring_hold load_alone
+KNOWN_FAIL ?= pm_wrap_r12 latency_1msym ring_hold
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
 # at full load.
@@ -214,8 +211,10 @@ formal:
 	  || { tail -n 20 $(FORMAL_BUILD)/cover.log; exit 1; }
 	@tail -n 2 $(FORMAL_BUILD)/cover.log
 
-# Apply each deliberate test bug of the mutant table to a copy and run its test there.
-MUTANT_UNITS ?= ing,tim,det,car,hdr,sbuf,dec,par,rec,reg
+# Apply each deliberate test bug of the mutant table to a copy and run its test there. CI runs
+# the shares of the units with their own testbench. The other shares each rebuild the top-level
+# testbench, about two hours in all, so they run with MUTANT_UNITS=ing,tim,det,car,hdr,sbuf,reg.
+MUTANT_UNITS ?= dec,par,rec
 MUTANT_JOBS ?= 2
 # Survivors that still wait for a new test, each in the README's known issues.
 MUTANT_KNOWN ?=
