@@ -23,8 +23,10 @@ README's known issues.
      - Traceback at two steps a clock from even and odd survivor banks, an interlock that holds
        the ACS off a bank not yet released, an assertion that the interlock never waits in normal
        traffic, and a double-buffered LIFO.
-     - Decoder unit test with non-final, final and non-final chunks back to back, every bit
-       checked: not yet written. Same channel alone and at full load, records compared:
+     - ``rb_dec`` unit testbench: non-final, final and non-final chunks back to back on different
+       channels, every bit checked, clocks per chunk and interlock waits reported, and the
+       interlock assertion in the decoder checker. Same channel alone and at full load, records
+       compared:
        ``full_load_alone`` and ``load_alone.compare`` (``make load``).
    * - 2
      - A lag-one differential UW correlation at Es/N0 2 dB finds only 91% to 98% of bursts at the
@@ -71,7 +73,7 @@ README's known issues.
      - ``reconfig`` (disable and re-enable of six channels near the time their first chunk is
        ready; whether a chunk is in the decoder at the disable is not visible at the ports) and
        ``axi_stall_overflow`` (overflow with chunks ready behind a stalled write channel).
-       Scheduler proof at four channels with aborts: not yet in the Makefile.
+       Scheduler proof at four channels with aborts, by induction: ``make formal``.
    * - 7
      - A reset while an AXI4 burst is half sent leaves the subordinate expecting beats, so later
        records are shifted by two beats and stale responses are taken for new writes.
@@ -105,7 +107,9 @@ README's known issues.
      - medium
      - Budget 64 clocks, keep the carrier delay constant for the whole burst, and assert the
        bound.
-     - The assertion, with bursts at 4 Msym/s over all timing phases: not yet written.
+     - The assertion in the header checker (result and SNR scale at most 61 clocks after the
+       decode starts), bound in every top-level case, with bursts at 4 Msym/s and random timing
+       phase in ``offsets_10db`` and ``full_load``.
    * - 11
      - The Hadamard decoder always returns a codeword, so most false alarms gate the detector for
        a bogus burst of up to 4,204 symbols, blinding it about 1.1% of the time.
