@@ -143,12 +143,17 @@ from −7 to +7, positive for a 0 bit, with 0 as an erasure. Four steps make a b
 Decoder
 -------
 
-``rb_dec`` takes tickets into a burst-end queue and a fill queue, burst-end first, and issues the
-oldest undecoded chunk of the ticket's channel. A ticket whose burst was aborted is discarded at
-the head of its queue. The 64-state ACS array takes one step a clock with modulo path metrics,
+``rb_dec`` takes tickets into a burst-end queue (128 entries) and a fill queue (256 entries),
+burst-end first, and issues the oldest undecoded chunk of the ticket's channel. A ticket only
+credits its burst with a ready chunk when it arrives. A ticket at the head of its queue is
+discarded when its channel has no ready chunk left, which happens when the channel's chunks were
+already issued by its other tickets or its burst was aborted. Descriptors are held two deep per
+channel, so a lane must never post a third while two are held. The 64-state ACS array takes one step a clock with modulo path metrics,
 writes its decisions into even and odd survivor banks, and the traceback reads the other bank at
-two steps a clock. Path metrics are saved per channel after step 256 of a non-final chunk and
-restored for the next one. The scheduler is written for any channel count and proved at four
+two steps a clock. Path metrics are 10 bits wide, saved per channel after step 256 of a non-final chunk in a 64 × 640
+RAM and restored for the next one. A non-final chunk takes 321 clocks in steady state (the budget
+is 328). The issue decision reads the channel enables one clock late, so a chunk issued in the
+clock of a disable runs, and its message is discarded. The scheduler is written for any channel count and proved at four
 channels (``formal/``).
 
 Parity, records and registers
