@@ -91,7 +91,7 @@ def show_errors(errors):
         print("    %5d x %s" % (count, kind))
 
 
-def wilson_low(k, n, confidence=0.95):
+def lower_bound(k, n, confidence=0.95):
     """One-sided Clopper-Pearson lower bound of a proportion."""
     if k == 0:
         return 0.0
@@ -176,7 +176,7 @@ def detect(args):
                  sum(max(0, counts[c] - n) for c, n in per_channel.items())))
         show_errors(errors)
     rate = found / total
-    low = wilson_low(found, total)
+    low = lower_bound(found, total)
     verdict = "PASS" if rate >= args.target / 100 else "MISS"
     print("perf-detect: %.2f%% of bursts found with their record (%d of %d, 95%% lower bound "
           "%.2f%%), DETECTED %d (%.2f%% counting at most a channel's bursts), target >= %.0f%%: %s"
