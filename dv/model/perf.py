@@ -64,6 +64,9 @@ def read_log(path):
             if m:
                 reads[int(m.group(1), 16)] = int(m.group(2), 16)
                 continue
+            if ("Assertion failed" in line or "%Error" in line) and "finish_run" not in line \
+                    and "$stop" not in line:
+                raise RunError("%s: %s" % (path, line.strip()))
             if line.startswith("ERROR:"):
                 kind = re.sub(r"\d+", "N", line.strip())[:90]
                 errors[kind] = errors.get(kind, 0) + 1

@@ -1,4 +1,6 @@
-# Receiver performance runs, outside CI. Run them with -j 4: each case is one simulation.
+# Receiver performance runs, outside CI. Run them with -j 4: each case is one simulation. On eight
+# cores a 4 Msym/s error-rate point takes about 9 minutes, the 1 Msym/s points and the idle case
+# about 30.
 
 PERF_BUILD := build/perf
 PERF_CASES := $(PERF_BUILD)/cases
@@ -7,6 +9,7 @@ PERF_TB := $(PERF_BUILD)/tb/rb_tb
 PERF_PROBE_TB := $(PERF_BUILD)/probe/rb_tb
 PERF_TIMEOUT ?= 3600
 PERF_SCRIPT := dv/model/perf.py
+PERF_SOURCES := $(wildcard rtl/*.f rtl/*.v rtl/*/*.v rtl/*/*.vh dv/tb/*.f dv/tb/*.sv dv/sva/*.f dv/sva/*.sv)
 
 # Floating-point receiver's Eb/N0 at 1% message error rate, from the specification's Receiver
 # parameters, Baselines.
@@ -20,14 +23,15 @@ PERF_DETECT := perf_detect_4m perf_detect_mixed
 
 perf: perf-mer perf-detect perf-false perf-jitter perf-idle
 
-# testbenches without and with the loop probe
-$(PERF_TB):
+# Build the testbenches without and with the loop probe. A change of the design or the
+# testbench rebuilds them and runs every case again.
+$(PERF_TB): $(PERF_SOURCES)
 	@echo "build rb_tb for the performance runs"
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_tb -f $(TB_LIST) --Mdir $(@D) -o rb_tb \
 	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
 
-$(PERF_PROBE_TB):
+$(PERF_PROBE_TB): $(PERF_SOURCES)
 	@echo "build rb_tb with the loop probe"
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_tb -f $(TB_LIST) dv/sva/rb_probe.sv \
