@@ -425,11 +425,11 @@ bind rb_dec rb_dec_chk u_dec_chk (
     .busy           (dc_busy_o)
 );
 
-// decoder occupancy: clocks with a chunk in the ACS array
-bind rb_dec rb_load_probe u_occupancy_probe (
+// decoder occupancy: clocks in which the ACS array is fed with a chunk's steps
+bind rb_dec_acs rb_load_probe u_occupancy_probe (
     .clk       (clk),
     .rst_n     (rst_n),
-    .active    (ac_valid),
+    .active    (feed_active_q),
     .fill_valid(1'b0),
     .fill      (11'd0)
 );
