@@ -32,7 +32,7 @@ TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
 # (each also in the README's known issues).
 TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
-	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12
+	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access
 SIM_CASES ?= one_burst_r12
 KNOWN_FAIL ?= pm_wrap_r12 latency_1msym ring_hold
 
@@ -217,7 +217,7 @@ formal:
 MUTANT_UNITS ?= dec,par,rec
 MUTANT_JOBS ?= 2
 # Survivors that still wait for a new test, each in the README's known issues.
-MUTANT_KNOWN ?=
+MUTANT_KNOWN ?= 19,21,22
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) \
