@@ -203,11 +203,13 @@ FORMAL_BUILD := $(BUILD)/formal
 formal:
 	@echo "formal: decoder scheduler, prove"
 	@mkdir -p $(FORMAL_BUILD)
-	sby -f -d $(FORMAL_BUILD)/prove formal/rb_dec_sched.sby prove > $(FORMAL_BUILD)/prove.log 2>&1 \
+	cd formal && sby -f -d $(abspath $(FORMAL_BUILD))/prove rb_dec_sched.sby prove \
+	  > $(abspath $(FORMAL_BUILD))/prove.log 2>&1 \
 	  || { tail -n 20 $(FORMAL_BUILD)/prove.log; exit 1; }
 	@tail -n 2 $(FORMAL_BUILD)/prove.log
 	@echo "formal: decoder scheduler, cover"
-	sby -f -d $(FORMAL_BUILD)/cover formal/rb_dec_sched.sby cover > $(FORMAL_BUILD)/cover.log 2>&1 \
+	cd formal && sby -f -d $(abspath $(FORMAL_BUILD))/cover rb_dec_sched.sby cover \
+	  > $(abspath $(FORMAL_BUILD))/cover.log 2>&1 \
 	  || { tail -n 20 $(FORMAL_BUILD)/cover.log; exit 1; }
 	@tail -n 2 $(FORMAL_BUILD)/cover.log
 
