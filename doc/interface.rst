@@ -758,9 +758,10 @@ Carrier loop
    The phase θ and the frequency f are in cycles with 16 fraction bits. They start at the first
    header symbol from the detector's carrier phase and coarse frequency. With kp and ki the
    shifts of ``CAR_LOOP``, the loop derotates each symbol y to z = y·exp(−j2πθ), forms the
-   decision-directed error e = sign(Re z)·Im z, sets f to f + e·2^−ki clamped to ± the frequency
-   clamp, and then θ to θ + f + e·2^−kp. At the reset values and a noiseless burst at the AGC
-   target the loop has a noise bandwidth B_L·T of about 0.01 and a damping of about 1.
+   decision-directed error e = sign(Re z)·Im z, sets θ to θ + f + e·2^−kp with the frequency
+   from before this symbol, and then f to f + e·2^−ki clamped to ± the frequency clamp. At the
+   reset values and a noiseless burst at the AGC target the loop has a noise bandwidth B_L·T of
+   about 0.015.
 
 Loop jitter
    In linear theory a loop's detector gives e = K·x + n for an estimate error x, where K is the
