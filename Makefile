@@ -32,7 +32,8 @@ TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
 # (each also in the README's known issues).
 TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
-	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access
+	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
+	crc_alarm
 SIM_CASES ?= one_burst_r12
 KNOWN_FAIL ?= pm_wrap_r12 latency_1msym ring_hold
 

@@ -396,6 +396,7 @@ class Case:
         write(REG_CRC_XOROUT, self.crc.xorout)
         for name, value in sorted(self.spec.get("regs", {}).items()):
             write(RECEIVER_REGS[name], number(value))
+        ops.extend(self.spec.get("setup_extra", []))
         base = number(self.spec["ring_base"])
         write(REG_RING_BASE_LO, base & 0xFFFFFFC0)
         write(REG_RING_BASE_HI, (base >> 32) & 0xFF)
@@ -478,7 +479,7 @@ class Case:
             print("  actions.txt: %d actions" % len(self.actions))
         if self.spec.get("counters"):
             with open(os.path.join(outdir, "final.txt"), "w") as out:
-                out.write("\n".join(self.final_lines()) + "\n")
+                out.write("\n".join(self.final_lines() + self.spec.get("final_extra", [])) + "\n")
 
         exact = self.spec.get("exact", 1 if self.noiseless else 0)
         params = [("exact", int(exact)),
