@@ -34,8 +34,9 @@ README's known issues.
      - high
      - Four coherent 16-symbol segments combined differentially, with a power-normalized
        threshold.
-     - Detection and false-alarm baselines of the floating-point model, outside CI. The same runs
-       in RTL: not yet written.
+     - Detection and false-alarm baselines of the floating-point model (``model-detect``,
+       ``model-false``), and the same runs on the RTL: ``perf-detect`` (1,472 bursts at 2 dB,
+       all found) and ``perf-false`` (no false burst in 80 channel-ms).
    * - 3
      - Frequency from lag-one products has a spread of about 1% of the symbol rate at 2 dB, so
        the carrier loop would need ±3.3% pull-in and slips or locks wrong in 3% to 7% of bursts.
@@ -98,8 +99,8 @@ README's known issues.
        about 0.9% off, so the next burst's UW is smeared and its payload slips.
      - high
      - Clamp the integrator to the channel's nominal rate plus or minus a little over 100 ppm.
-     - Long idle noise, then bursts at +100 ppm and −100 ppm that must decode: not yet written.
-       ``offsets_10db`` has ±100 ppm bursts after a short lead-in.
+     - ``perf-idle``: 20 ms of noise at 1 Msym/s, then bursts at +100 ppm and −100 ppm, all
+       decoded. ``offsets_10db`` has ±100 ppm bursts after a short lead-in.
    * - 10
      - At 4 Msym/s the first payload symbol can follow the last header symbol by 64 clocks, not
        90, so a header and SNR path sized to 90 corrupts the first payload step in about 19% of
@@ -126,7 +127,9 @@ README's known issues.
      - high
      - A low-pass filter ahead of the interpolator in the timing unit, with its band chosen from
        the channel's symbol rate.
-     - Message error rate at 1 Msym/s against the floating-point model: not yet written.
+     - ``perf-mer-1m``: the message error rate at 1 Msym/s reaches 1% at 4.01 dB Eb/N0, 0.51 dB
+       above the floating-point point at 4 Msym/s, where several dB would be lost without the
+       filter.
    * - 13
      - A burst admitted before the ring is stopped and restarted keeps writing its remaining
        records after the restart into slots that the new ring never reserved, and can overwrite
