@@ -15,6 +15,8 @@ from scipy import stats
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import channel as chm  # noqa: E402
+import receiver as rx  # noqa: E402
+import rxcase  # noqa: E402
 
 REG_ST_BASE = 0x2000
 ST_STRIDE = 64
@@ -184,6 +186,106 @@ def detect(args):
     print("perf-detect: %.2f%% of bursts found with their record (%d of %d, 95%% lower bound "
           "%.2f%%), DETECTED %d (%.2f%% counting at most a channel's bursts), target >= %.0f%%: %s"
           % (100 * rate, found, total, 100 * low, declared, 100 * capped / total, args.target, verdict))
+    return 0 if verdict == "PASS" else 1
+
+
+# coarse frequency ------------------------------------------------------------
+
+FREQ_ONE = 2.0 ** 16
+LINES_PER_SAMPLE = 32
+
+
+def dumped_records(case_dir, channel):
+    """Burst sequence number, coarse frequency and detection line of every first record of the
+    channel that the testbench dumped."""
+    path = os.path.join(case_dir, "records_ch%d.txt" % channel)
+    if not os.path.exists(path):
+        raise RunError("%s is missing: the testbench wrote no dump" % path)
+    out = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 14:
+                raise RunError("%s: unparsed line %r" % (path, line.strip()))
+            if int(fields[1]) != 0:
+                continue
+            out.append((int(fields[0]), int(fields[10]) / FREQ_ONE, int(fields[13])))
+    return out
+
+
+def owner(bursts, sample):
+    for b in bursts:
+        if b["first"] <= sample <= b["last"]:
+            return b
+    return None
+
+
+def model_estimates(case_dir, channel):
+    """Coarse frequency and UW time of every burst that the floating-point receiver declares on
+    the channel's own samples."""
+    regs, steps = rxcase.read_setup(os.path.join(case_dir, "setup.txt"))
+    if channel not in steps:
+        raise RunError("%s does not enable channel %d" % (case_dir, channel))
+    rate = steps[channel] / 2.0 ** 32 * chm.FS / 2.0
+    samples = rxcase.read_lanes(case_dir).get(channel)
+    if samples is None:
+        raise RunError("%s holds no samples of channel %d" % (case_dir, channel))
+    receiver = rx.ChannelReceiver(rate, rxcase.params_from_regs(regs))
+    return [(b.freq, b.uw_time) for b in receiver.run(samples, detect_only=True)]
+
+
+def error_stats(errors):
+    values = 100.0 * np.array(errors)
+    return float(np.mean(values)), float(np.sqrt(np.mean(values ** 2)))
+
+
+def freq(args):
+    pairs = list(zip(args.files[0::2], args.files[1::2]))
+    rtl_errors, model_errors = [], []
+    total = 0
+    for case_dir, log in pairs:
+        bursts = bursts_of(case_dir)
+        channels = sorted(set(b["channel"] for b in bursts))
+        if len(channels) != 1:
+            raise RunError("%s: frequency cases send on one channel" % case_dir)
+        channel = channels[0]
+        read_log(log)
+
+        # match records and model declarations to the bursts sent, by time
+        rtl = {}
+        stray = 0
+        for seq, value, line in dumped_records(case_dir, channel):
+            b = owner(bursts, line / LINES_PER_SAMPLE)
+            if b is None or b["seq"] in rtl:
+                stray += 1
+                continue
+            rtl[b["seq"]] = value
+        print("  %s: channel %d, %d bursts, running the floating-point receiver"
+              % (os.path.basename(case_dir), channel, len(bursts)), flush=True)
+        model = {}
+        for value, time in model_estimates(case_dir, channel):
+            b = owner(bursts, time)
+            if b is not None and b["seq"] not in model:
+                model[b["seq"]] = value
+        both = [b for b in bursts if b["seq"] in rtl and b["seq"] in model]
+        for b in both:
+            rtl_errors.append(rtl[b["seq"]] - b["freq"])
+            model_errors.append(model[b["seq"]] - b["freq"])
+        total += len(bursts)
+        print("  %s: %d with a record, %d declared by the model, %d by both, %d records outside a burst"
+              % (os.path.basename(case_dir), len(rtl), len(model), len(both), stray))
+    if len(rtl_errors) < args.minimum:
+        raise RunError("%d bursts compared, fewer than %d" % (len(rtl_errors), args.minimum))
+    rtl_mean, rtl_rms = error_stats(rtl_errors)
+    model_mean, model_rms = error_stats(model_errors)
+    worst = 100.0 * max(abs(e) for e in rtl_errors)
+    ratio = rtl_rms / model_rms
+    verdict = "PASS" if ratio <= 1 + args.margin / 100 else "MISS"
+    print("  %d of %d bursts compared, RTL worst error %.4f%%" % (len(rtl_errors), total, worst))
+    print("  floating-point receiver: mean %+.4f%%, rms %.4f%% of the symbol rate" % (model_mean, model_rms))
+    print("perf-freq: coarse frequency error mean %+.4f%%, rms %.4f%% of the symbol rate, floating-point "
+          "rms %.4f%%, ratio %.2f, target rms within +%d%% of floating-point: %s"
+          % (rtl_mean, rtl_rms, model_rms, ratio, args.margin, verdict))
     return 0 if verdict == "PASS" else 1
 
 
@@ -401,6 +503,10 @@ def main():
     p = sub.add_parser("detect")
     p.add_argument("--target", type=float, required=True)
     p.add_argument("files", nargs="+", help="case folder and log, in pairs")
+    p = sub.add_parser("freq")
+    p.add_argument("--margin", type=float, required=True)
+    p.add_argument("--minimum", type=int, default=100, help="fewest bursts compared")
+    p.add_argument("files", nargs="+", help="case folder and log, in pairs")
     p = sub.add_parser("false")
     p.add_argument("--target", type=int, required=True)
     p.add_argument("case_dir")
@@ -416,7 +522,7 @@ def main():
     p.add_argument("log")
     p.add_argument("probe")
     args = parser.parse_args()
-    handler = {"reads": reads, "mer": mer, "detect": detect, "false": false_bursts, "idle": idle,
+    handler = {"reads": reads, "mer": mer, "detect": detect, "freq": freq, "false": false_bursts, "idle": idle,
                "jitter": jitter}[args.command]
     try:
         return handler(args)

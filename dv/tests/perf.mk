@@ -1,6 +1,6 @@
 # Receiver performance runs, outside CI. Run them with -j 4: each case is one simulation. On eight
 # cores a 4 Msym/s error-rate point takes about 9 minutes, the 1 Msym/s points and the idle case
-# about 30.
+# about 30. The four frequency cases take about 11 minutes on four cores.
 
 PERF_BUILD := build/perf
 PERF_CASES := $(PERF_BUILD)/cases
@@ -18,10 +18,11 @@ MER_BASELINE_DB ?= 3.50
 PERF_MER_4M := perf_mer_4m_350 perf_mer_4m_380 perf_mer_4m_410 perf_mer_4m_440
 PERF_MER_1M := perf_mer_1m_380 perf_mer_1m_440
 PERF_DETECT := perf_detect_4m perf_detect_mixed
+PERF_FREQ := perf_freq_a perf_freq_b perf_freq_c perf_freq_d
 
-.PHONY: perf perf-mer perf-mer-1m perf-detect perf-false perf-jitter perf-idle
+.PHONY: perf perf-mer perf-mer-1m perf-detect perf-freq perf-false perf-jitter perf-idle
 
-perf: perf-mer perf-detect perf-false perf-jitter perf-idle
+perf: perf-mer perf-detect perf-freq perf-false perf-jitter perf-idle
 
 # Build the testbenches without and with the loop probe. A change of the design or the
 # testbench rebuilds them and runs every case again.
@@ -71,6 +72,12 @@ perf-mer-1m: $(PERF_MER_1M:%=$(PERF_LOGS)/%.log)
 perf-detect: $(PERF_DETECT:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) detect --target 99 \
 	  $(foreach c,$(PERF_DETECT),$(PERF_CASES)/$(c) $(PERF_LOGS)/$(c).log)
+
+# Compare the coarse frequency of the dumped channel's records with the floating-point receiver's
+# on the same samples. The RTL's rms error may exceed the receiver's by at most 25%.
+perf-freq: $(PERF_FREQ:%=$(PERF_LOGS)/%.log)
+	$(PYTHON) $(PERF_SCRIPT) freq --margin 25 \
+	  $(foreach c,$(PERF_FREQ),$(PERF_CASES)/$(c) $(PERF_LOGS)/$(c).log)
 
 perf-false: $(PERF_LOGS)/perf_false.log
 	$(PYTHON) $(PERF_SCRIPT) false --target 2 $(PERF_CASES)/perf_false $(PERF_LOGS)/perf_false.log
