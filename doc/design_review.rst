@@ -43,7 +43,8 @@ README's known issues.
      - high
      - Coarse frequency from the angle of the segment products, which span 16 symbols: about
        0.02% accuracy and ±3.1% pull-in.
-     - Detector frequency error over ±1% at 2 dB against the model's statistics: not yet written.
+     - ``perf-freq``: coarse frequency error over ±1% at 2 dB on 200 bursts, 0.0805% of the
+       symbol rate rms in the RTL and in the floating-point receiver on the same bursts.
        ``offsets_10db`` decodes bursts at ±1% offset at 10 dB.
    * - 4
      - A data-aided training loop started near 180 degrees locks to 0 within the UW, and a π flip
