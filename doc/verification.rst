@@ -444,9 +444,10 @@ Cases with ``counters`` in their description also check at the end every statist
 that the model can predict, ``LANE_ERR``, ``RING_RSVD`` 0 and the interrupt causes other than
 ``RECORDS`` and ``ALARM``.
 
-These are not yet written: the noise-only and 2 dB detection runs, long idle noise before bursts
-at ±100 ppm, and a check that a disable meets a chunk in the decoder (which the ports do not
-show).
+The receiver's figures are measured by the performance targets (``make perf-mer``,
+``perf-mer-1m``, ``perf-detect``, ``perf-false``, ``perf-jitter``, ``perf-idle`` and
+``perf-freq``), which run outside CI and print each figure beside its target. A check that a
+disable meets a chunk in the decoder is not written, because the ports do not show it.
 
 Cover points
 ------------
