@@ -104,6 +104,35 @@ The matched filter gives a noiseless symbol at the AGC target a magnitude of 1,0
 detector's carrier seed arrives about four symbols after the UW's last symbol at 4 Msym/s, well
 inside the carrier's delay line.
 
+Lane arithmetic
+---------------
+
+This section fixes the arithmetic of every lane stage as built, so that a bit-true model of a
+lane can be written from it without the RTL. Where the RTL and this section disagree, this
+section decides which one is fixed.
+
+Numbers are written as sN.F (signed two's complement, N bits, F of them fraction) or uN.F
+(unsigned). A right shift of a signed value is arithmetic, so it rounds toward minus infinity.
+"Round" means adding half an LSB of the result and then shifting, and "saturate to sN" means
+clamping to the range −2^(N−1) to 2^(N−1) − 1. A product or sum is exact unless a width is
+given. Each unit's part ends with the items that cross its output boundary, as its ports carry
+them.
+
+Ingest
+~~~~~~
+
+Timing
+~~~~~~
+
+Detector
+~~~~~~~~
+
+Carrier
+~~~~~~~
+
+Header and soft path
+~~~~~~~~~~~~~~~~~~~~
+
 Streams between the front end and the back end
 ----------------------------------------------
 
