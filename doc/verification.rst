@@ -26,7 +26,8 @@ the record checker.
      - write, read, poll and check tasks, and the interpreter for ``setup.txt`` and ``final.txt``
    * - ``rb_axi_mem``
      - AXI4 write subordinate with random ``awready`` and ``wready``, a settable write response
-       latency, an error response on a chosen write, and reset with the block
+       latency, an error response on a chosen write, write responses held until the testbench
+       releases each on a chosen clock, and reset with the block
    * - ``rb_ring_chk``
      - reads ``expected.txt`` and checks every record read from the ring
    * - ``rb_tb_pkg``
@@ -160,6 +161,60 @@ clock after every release of ``rst_n``, while ``setup.txt`` makes its first APB 
 clock. The first sample must be accepted within the 640 clocks of the statistics sweep, and the
 samples are dropped because their channels are disabled.
 
+With ``reset_busy 1`` the first pass does not stop the lanes before the reset. From lane 0 line L
+the testbench stops the software loop, starts back-to-back APB reads of ``ID`` and asserts
+``rst_n`` at the first falling clock edge where both lanes present a sample, at least one write
+has its address accepted and no response yet, and an APB read is in its access phase. The read
+is abandoned without an error. After the release the memory holds ``awready`` and ``wready`` high
+until the first write has passed its address and last beat, so the first write of the restarted
+ring is accepted in the clock it is presented. The first early lane sample must be accepted
+within three clocks of the release, because the internal reset ends two clocks after ``rst_n``
+rises and the spacing rule does not hold a channel's first sample.
+
+Interrupts
+----------
+
+The action ``I`` checks the ``RECORDS`` cause against the ``irq`` pin at every clock edge. It
+takes the APB port from the software loop, enables ``RECORDS`` alone, and makes the memory hold
+every write response until the check releases it on a chosen edge. Publication therefore falls
+on a known clock, and nothing else changes ``irq``. The specification does not fix the clocks
+from a write response to ``irq`` high, nor from a W1C of ``IRQ_STATUS`` to ``irq`` low, so the
+check measures both once on a lone record and requires the same figures on every later record
+and clear. The steps are these:
+
+- count 3 without timer: ``irq`` low through two records and high from the third, and a record
+  published while the cause is set does not count after the clear;
+- count 0, which acts as 1;
+- timer 200 with count 255: ``irq`` high 200 clocks after the first record, within one clock
+  either way because the specification does not say in which clock a record counts as
+  published, and a second record during the timer does not restart it; no rise without a
+  record after the clear;
+- count 2 with a timer of 600: the count comes first;
+- five W1C writes of ``RECORDS`` whose clear falls from two clocks before to two clocks after the
+  clock in which a new record sets the cause. ``irq`` must dip, stay high or fall exactly as the
+  two measured delays predict, ``IRQ_STATUS`` must read set where the record came at or after
+  the clear, and at least one write must meet its record in the same clock.
+
+The action ``M <causes>`` runs after the case's last event. It clears ``RECORDS``, requires
+``IRQ_STATUS`` to equal the causes that the model expects (``HEADER`` for a reserved or failed
+header, ``LANE`` for a sample of the other lane, ``ALARM`` for a channel whose CRC failures
+exceed its threshold within a window), and writes all 128 values of ``IRQ_ENABLE``, requiring
+``irq`` to equal the OR of the enabled causes from four clocks after each write. Each set cause
+is then cleared alone and must be the only bit that changes.
+
+CRC settings
+------------
+
+The action ``K`` drains the ring with the CRC settings in force, then takes the CRC registers
+written so far as the settings of later records. The model writes ``K``, the four CRC registers
+and ``K`` again at each change, and refuses a case in which a burst of the old settings could
+still be in flight (its last sample less than ``crc_quiet_us``, by default 20 µs, before the
+change) or a burst of the new settings starts before it. With ``check_values`` the model also
+writes ``check_values.txt``, one line per expected record (channel, enable, burst sequence
+number, index and V in hex), with V from a division over GF(2) by galois and, at the CRC-32
+settings, also from zlib's ``crc32``. Each record's V must equal it, its pass bit must equal the
+comparison of its CRC field with it, and every listed record must be compared.
+
 Port checkers
 -------------
 
@@ -236,6 +291,16 @@ must parse, or the run fails.
           case's largest burst
       * - ``A <clocks>``
         - the memory holds ``awready`` and ``wready`` low for that many clocks
+      * - ``I``
+        - check the ``RECORDS`` cause clock by clock (see Interrupts)
+      * - ``M <causes>``
+        - check ``IRQ_STATUS`` against the causes in hex and ``irq`` against every enable mask
+      * - ``K``
+        - drain the ring, then check later records with the CRC registers written so far
+
+``check_values.txt``
+   Optional. One line per expected record: ``<channel> <enable> <burst_seq> <index> <V>``, V in
+   hex from the model's division over GF(2).
 
 ``records_ch<c>.txt``
    Written by the testbench with ``dump_channel c``: every record of the channel read from the
@@ -313,6 +378,9 @@ must parse, or the run fails.
         - no
       * - ``dump_channel``
         - channel whose records are written to ``records_ch<c>.txt``
+        - no
+      * - ``reset_busy``
+        - 1: the reset of ``reset_line`` falls in a clock where every port is busy
         - no
 
 Unit testbenches
@@ -413,6 +481,22 @@ target, and must be listed in the README's known issues.
      - noiseless eight-message rate-1/2 bursts at full level with all-zero, all-one and random
        messages
      - bit-exact records over 2,054 steps
+   * - ``back_to_back_busy``
+     - three back-to-back bursts with 16-symbol guards on channels 5 and 44, while the other 62
+       channels end a one-message burst about 8 symbols before each of the first two ends
+     - bit-exact records and one station time per burst while a channel's next burst is detected
+       before its previous burst's last message is checked, statistics counters
+   * - ``crc_reprogram``
+     - one-message bursts on three of four channels in each of eight CRC settings (degrees 8,
+       16, 24 and 32, reflected and not, with initial values and final XOR, CRC-32 among them),
+       reprogrammed where no burst is in flight, a CRC failure in each setting
+     - V and pass bit of every record against galois and, at CRC-32, zlib, statistics counters
+   * - ``reset_busy_ports``
+     - reset while both lanes present samples, writes are outstanding and an APB read is in its
+       access phase, on twelve channels with 25% write backpressure, then an access on every
+       port from the first clock after the release
+     - first lane sample within three clocks, first write accepted at a ready memory, every
+       record of the second pass, statistics counters
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 

@@ -6,12 +6,14 @@ import json
 import math
 import os
 import sys
+import zlib
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import channel as chm  # noqa: E402
+import selftest  # noqa: E402
 import waveform as wf  # noqa: E402
 
 # register addresses
@@ -32,6 +34,7 @@ REG_RING_CTRL = 0x006C
 REG_RING_RSVD = 0x007C
 REG_IRQ_STATUS = 0x0080
 REG_IRQ_ENABLE = 0x0084
+REG_IRQ_COAL = 0x0088
 REG_LANE_ERR = 0x0090
 REG_AXI_ERR = 0x0094
 REG_CH_BASE = 0x1000
@@ -50,6 +53,7 @@ IRQ_HEADER = 1 << 2
 IRQ_OVERFLOW = 1 << 3
 IRQ_DROP = 1 << 4
 IRQ_AXI = 1 << 5
+IRQ_ALARM = 1 << 6
 
 # presence of an expected burst
 PRESENCE = {"required": 0, "all_or_none": 1, "prefix": 2}
@@ -57,7 +61,7 @@ PRESENCE = {"required": 0, "all_or_none": 1, "prefix": 2}
 # parameters passed to params.txt as they are
 TB_PARAMS = ("gaps", "b_latency", "b_jitter", "axi_error", "reset_line", "min_found", "poll_clocks",
              "watchdog_clocks", "incomplete_counters", "min_incomplete", "early_samples",
-             "dump_channel", "min_full_clocks")
+             "dump_channel", "min_full_clocks", "reset_busy")
 
 RECEIVER_REGS = {"DET_THR": 0x018, "HDR_THR": 0x01C, "TIM_LOOP": 0x020, "CAR_LOOP": 0x024,
                  "AGC": 0x028, "LOCK_THR": 0x02C}
@@ -180,20 +184,20 @@ class Case:
             rate = wf.RATE_NAMES[b.get("rate", "1/2")]
             spare = int(b.get("spare", 0))
             corrupt = set(int(i) for i in b.get("bad_crc", []))
+            crc = self.burst_crc(b)
             messages = []
             for m in range(count):
                 flip = None
                 if m in corrupt:
                     flip = int(rng.integers(0, wf.MSG_BITS))
                 if "fill" in b:
-                    covered = [int(b["fill"])] * (wf.MSG_BITS - self.crc.degree)
-                    bits = covered + wf.int_to_bits(wf.crc_value(covered, self.crc),
-                                                    self.crc.degree)
+                    covered = [int(b["fill"])] * (wf.MSG_BITS - crc.degree)
+                    bits = covered + wf.int_to_bits(wf.crc_value(covered, crc), crc.degree)
                     if flip is not None:
                         bits[flip] ^= 1
                     messages.append(bits)
                     continue
-                messages.append(wf.make_message(rng, self.crc, flip))
+                messages.append(wf.make_message(rng, crc, flip))
             burst = wf.Burst(messages, rate=rate, spare=spare, uw=self.uw,
                              punct23=self.punct23, punct34=self.punct34)
             if rate == wf.RATE_NONE:
@@ -206,6 +210,7 @@ class Case:
             if placements:
                 guard = int(b.get("guard_symbols", self.spec["guard_symbols"]))
                 time = placements[-1].last_centre() + (guard + 1) * nominal_sps
+            time = self.burst_start(c, b, time)
             placement = chm.BurstPlacement(symbols, rate_sym, time + timing * nominal_sps, ppm, freq,
                                            math.radians(phase_deg), amplitude)
             placements.append(placement)
@@ -218,7 +223,8 @@ class Case:
             first_record = placement.centre(min(wf.UW_LEN + wf.HDR_LEN + kept, len(symbols) - 1))
             self.bursts.append({"channel": c, "seq": seq, "enable": enable, "count": count,
                                 "first_record": self.line(c, first_record),
-                                "rate": rate, "spare": spare, "messages": messages,
+                                "rate": rate, "spare": spare, "messages": messages, "crc": crc,
+                                "crc_phase": int(b.get("crc_phase", 0)),
                                 "bad": len(corrupt),
                                 "first": self.line(c, placement.start),
                                 "last": self.line(c, placement.last_centre()),
@@ -379,6 +385,125 @@ class Case:
         check(REG_IRQ_STATUS, irq_mask, irq_value)
         return ops
 
+    # CRC settings reprogrammed between bursts
+
+    def phase_crc(self, k):
+        if k == 0:
+            return self.crc
+        return crc_config(self.spec["crc_phases"][k - 1]["crc"])
+
+    def burst_crc(self, b):
+        """CRC settings of a burst: phase 0 is the setup's, phase k the k-th reprogramming."""
+        k = int(b.get("crc_phase", 0))
+        if not 0 <= k <= len(self.spec.get("crc_phases", [])):
+            raise SystemExit("case %s: CRC phase %d is not defined" % (self.name, k))
+        return self.phase_crc(k)
+
+    def burst_start(self, c, b, time):
+        """A burst with start_us starts there, and never before its guard after the last one."""
+        if "start_us" not in b:
+            return time
+        start = float(b["start_us"]) * chm.FS / 1e6
+        if start < time:
+            raise SystemExit("case %s: channel %d burst at %s us starts within the guard"
+                             % (self.name, c, b["start_us"]))
+        return start
+
+    def crc_phase_actions(self):
+        """Reprogram the CRC where no burst is in flight: each burst of an earlier phase has
+        written its records (its last sample plus quiet_us), and no later one has started."""
+        phases = self.spec.get("crc_phases", [])
+        quiet = line_of(self.spec.get("crc_quiet_us", 20))
+        for k, phase in enumerate(phases, start=1):
+            line = line_of(phase["at_us"])
+            for b in self.bursts:
+                phase_of = b["crc_phase"]
+                if phase_of < k and b["last"] + quiet > line:
+                    raise SystemExit("case %s: channel %d burst %d may be in flight at the CRC "
+                                     "change at %s us"
+                                     % (self.name, b["channel"], b["seq"], phase["at_us"]))
+                if phase_of >= k and b["first"] <= line:
+                    raise SystemExit("case %s: channel %d burst %d starts before the CRC change at "
+                                     "%s us" % (self.name, b["channel"], b["seq"], phase["at_us"]))
+            crc = self.phase_crc(k)
+            self.actions.append((line, "K"))
+            for addr, value in ((REG_CRC_POLY, crc.poly), (REG_CRC_CFG, crc.cfg_word()),
+                                (REG_CRC_INIT, crc.init), (REG_CRC_XOROUT, crc.xorout)):
+                self.actions.append((line, "W %04X %08X" % (addr, value)))
+            self.actions.append((line, "K"))
+
+    def write_check_values(self, outdir):
+        """Check value of every record by division over GF(2), and by zlib at CRC-32."""
+        if not self.spec.get("check_values"):
+            return
+        zlib_checked = 0
+        with open(os.path.join(outdir, "check_values.txt"), "w") as out:
+            out.write("# generated by dv/model/rbgen.py from %s: channel enable burst_seq index V\n"
+                      % self.name)
+            for r in self.records:
+                crc = r["crc"]
+                covered = r["bits"][:wf.MSG_BITS - crc.degree]
+                value = selftest.crc_by_division(covered, crc)
+                if value != wf.crc_value(covered, crc):
+                    raise SystemExit("case %s: the model's CRC differs from the division"
+                                     % self.name)
+                if (crc.degree, crc.poly, crc.init, crc.xorout, crc.reflect) == \
+                        (32, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF, True):
+                    packed = bytes(wf.bits_to_int(covered[8 * k:8 * k + 8]) for k in range(28))
+                    if zlib.crc32(packed) != value:
+                        raise SystemExit("case %s: zlib's crc32 differs from the division"
+                                         % self.name)
+                    zlib_checked += 1
+                out.write("%d %d %d %d %08X\n" % (r["channel"], r["enable"], r["seq"], r["index"],
+                                                   value))
+        print("  check_values.txt: %d records, %d also by zlib" % (len(self.records), zlib_checked))
+
+    # interrupt checks
+
+    def irq_actions(self):
+        """Run the RECORDS checks from records_at_us and the mask checks at masks_at_us, with
+        the causes that the case's events must have set by then."""
+        irq = self.spec.get("irq")
+        if not irq:
+            return
+        tb = self.spec.get("tb", {})
+        if "axi_error" in tb or "reset_line" in tb or self.spec.get("counters"):
+            raise SystemExit("case %s: the interrupt checks clear the causes that other checks read"
+                             % self.name)
+        line = line_of(irq["masks_at_us"])
+        for b in self.bursts:
+            if b["last"] + line_of(irq.get("quiet_us", 100)) > line:
+                raise SystemExit("case %s: channel %d burst %d ends too close to the mask checks"
+                                 % (self.name, b["channel"], b["seq"]))
+        causes = 0
+        if any(b["rate"] in (wf.RATE_RSVD, wf.RATE_NONE) for b in self.bursts):
+            causes |= IRQ_HEADER
+        if self.spec.get("foreign"):
+            causes |= IRQ_LANE
+        if any(self.alarm_raised(a) for a in irq.get("alarms", [])):
+            causes |= IRQ_ALARM
+        self.actions.append((line_of(irq.get("records_at_us", 0)), "I"))
+        self.actions.append((line, "M %02X" % causes))
+
+    def alarm_raised(self, alarm):
+        """A channel's alarm: more than T CRC failures within one of its windows of W messages."""
+        passes = []
+        for b in self.bursts:
+            if b["channel"] == int(alarm["channel"]) and b["rate"] not in (wf.RATE_RSVD,
+                                                                            wf.RATE_NONE):
+                passes += [wf.check_message(bits, b["crc"])[0] for bits in b["messages"]]
+        window = max(int(alarm["window"]), 1)
+        for start in range(0, len(passes), window):
+            if sum(not p for p in passes[start:start + window]) > int(alarm["threshold"]):
+                return True
+        return False
+
+    def alarm_setup(self):
+        irq = self.spec.get("irq") or {}
+        return ["W %04X %08X" % (REG_CH_BASE + 16 * int(a["channel"]) + 8,
+                                 (int(a["window"]) << 16) | int(a["threshold"]))
+                for a in irq.get("alarms", [])]
+
     def setup_lines(self, rates):
         ops = ["P %04X %08X %08X" % (REG_STATUS, 1, 1),
                "R %04X %08X %08X" % (REG_ID, 0xFFFFFFFF, ID_VALUE)]
@@ -397,6 +522,7 @@ class Case:
         for name, value in sorted(self.spec.get("regs", {}).items()):
             write(RECEIVER_REGS[name], number(value))
         ops.extend(self.spec.get("setup_extra", []))
+        ops.extend(self.alarm_setup())
         base = number(self.spec["ring_base"])
         write(REG_RING_BASE_LO, base & 0xFFFFFFC0)
         write(REG_RING_BASE_HI, (base >> 32) & 0xFF)
@@ -416,6 +542,8 @@ class Case:
             rates[int(chan["channel"])] = self.build_channel(chan)
         self.apply_windows()
         self.timed_actions()
+        self.crc_phase_actions()
+        self.irq_actions()
         os.makedirs(outdir, exist_ok=True)
 
         # lane files
@@ -442,10 +570,10 @@ class Case:
             if b["rate"] in (wf.RATE_RSVD, wf.RATE_NONE):
                 continue
             for m, bits in enumerate(b["messages"]):
-                passed, _ = wf.check_message(bits, self.crc)
+                passed, _ = wf.check_message(bits, b["crc"])
                 self.records.append({"channel": b["channel"], "seq": b["seq"], "index": m,
                                      "count": b["count"], "rate": b["rate"],
-                                     "spare": b["spare"],
+                                     "spare": b["spare"], "crc": b["crc"],
                                      "bits": bits, "pass": int(passed),
                                      "last": b["placement"].last_centre(),
                                      "presence": b["presence"], "enable": b["enable"]})
@@ -469,6 +597,7 @@ class Case:
                     wf.bits_to_hex(r["bits"]), r["pass"], line))
                 out.write(" %d %d\n" % (r["presence"], r["enable"]) if extended else "\n")
         print("  expected.txt: %d records" % len(self.records))
+        self.write_check_values(outdir)
 
         # timed actions in lane 0 line order, stable for one line
         if self.actions:

@@ -22,6 +22,7 @@ module rb_apb_master
   int         poll_interval = 16;
   int         errors = 0;
   int         transfers = 0;
+  int         abandoned = 0;
   bit         busy = 0;
   time        last_end = 0;
 
@@ -60,10 +61,17 @@ module rb_apb_master
     do begin
       @(posedge clk);
       wait_clocks++;
-    end while (!pready && wait_clocks < ready_limit);
+    end while (!pready && wait_clocks < ready_limit && rst_n);
     read_data = prdata;
     error = pslverr;
-    if (!pready) begin
+
+    // A reset abandons the transfer, so it is dropped without an error.
+    if (!rst_n) begin
+      $display("apb: %s 0x%04h abandoned by the reset", is_write ? "write" : "read", address);
+      abandoned++;
+      read_data = '0;
+      error = 0;
+    end else if (!pready) begin
       $display("ERROR: APB %s 0x%04h: no pready within %0d clocks", is_write ? "write" : "read",
                address, ready_limit);
       errors++;

@@ -59,16 +59,30 @@ module rb_axi_mem
   int                  ring_size = 0;
   longint              stall_until = -1;
 
+  // Responses held for the testbench: with hold_responses set, the oldest response is
+  // presented at the edge release_at and the release is then used up.
+  bit                  hold_responses = 0;
+  longint              release_at = -1;
+  longint              last_response_edge = -1;
+
+  // With ready_after_reset, the ready signals are high from the first clock after a reset
+  // until the first write after it has passed its address and its last beat.
+  bit                  ready_after_reset = 0;
+  bit                  first_aw_pending = 0;
+  bit                  first_w_pending = 0;
+  longint              first_aw_edge = -1;
+  longint              first_w_edge = -1;
+
   // stored records and the clock of their write response
-  bit          [511:0] records                [bit   [39:0]];
-  longint              response_clock         [bit   [39:0]];
+  bit          [511:0] records                 [bit   [39:0]];
+  longint              response_clock          [bit   [39:0]];
 
   // slots holding a record that software has not read
-  bit                  unread                 [int];
+  bit                  unread                  [int];
 
-  address_t            aw_queue               [$];
-  beat_t               w_queue                [$];
-  response_t           b_queue                [$];
+  address_t            aw_queue                [$];
+  beat_t               w_queue                 [$];
+  response_t           b_queue                 [$];
 
   int                  errors = 0;
   int                  writes_issued = 0;
@@ -148,6 +162,7 @@ module rb_axi_mem
     offset = longint'(response.address) - longint'(ring_base);
     slot   = (ring_size > 0) ? int'(offset / 64) : -1;
     writes_done++;
+    last_response_edge = cycle;
     if (response.resp == RespOkay) begin
       records[response.address] = response.data;
       response_clock[response.address] = cycle;
@@ -182,6 +197,11 @@ module rb_axi_mem
     later_okay = 0;
   endfunction
 
+  // Tell whether a response waits for its release.
+  function automatic bit response_waiting();
+    return b_queue.size() > 0 && b_queue[0].ready_at <= cycle && !bvalid;
+  endfunction
+
   // Tell whether a slot holds a completed record.
   function automatic bit has_record(input bit [39:0] address);
     return records.exists(address);
@@ -201,6 +221,11 @@ module rb_axi_mem
       bid <= '0;
       next_slot = 0;
       awvalid_since = -1;
+      release_at = -1;
+      first_aw_pending = ready_after_reset;
+      first_w_pending = ready_after_reset;
+      first_aw_edge = -1;
+      first_w_edge = -1;
       unread.delete();
       records.delete();
       response_clock.delete();
@@ -234,6 +259,8 @@ module rb_axi_mem
         writes_issued++;
         awvalid_since = -1;
         check_address(awaddr);
+        if (first_aw_pending) first_aw_edge = cycle;
+        first_aw_pending = 0;
       end
       if (wvalid && wready) begin
         beat_t beat;
@@ -243,12 +270,18 @@ module rb_axi_mem
         end
         beat.data = wdata;
         beat.last = wlast;
+        if (first_w_pending && wlast) begin
+          first_w_edge = cycle;
+          first_w_pending = 0;
+        end
         w_queue.push_back(beat);
       end
       assemble();
 
       // Present the oldest response once its latency has passed.
-      if (b_queue.size() > 0 && b_queue[0].ready_at <= cycle && !(bvalid && !bready)) begin
+      if (b_queue.size() > 0 && b_queue[0].ready_at <= cycle && !(bvalid && !bready)
+          && (!hold_responses || (release_at >= 0 && cycle >= release_at))) begin
+        if (hold_responses) release_at = -1;
         bvalid <= 1'b1;
         bresp  <= b_queue[0].resp;
         bid    <= b_queue[0].id;
@@ -258,9 +291,13 @@ module rb_axi_mem
 
       // Draw the ready signals for the next edge.
       random_state = next_random(random_state);
-      awready <= (random_state % 100 >= $unsigned(aw_backpressure)) && cycle >= stall_until;
+      awready <= ((random_state % 100 >= $unsigned(
+          aw_backpressure
+      )) && cycle >= stall_until) || first_aw_pending;
       random_state = next_random(random_state);
-      wready <= (random_state % 100 >= $unsigned(w_backpressure)) && cycle >= stall_until;
+      wready <= ((random_state % 100 >= $unsigned(
+          w_backpressure
+      )) && cycle >= stall_until) || first_w_pending;
     end
   end
 

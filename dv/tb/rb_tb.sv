@@ -6,6 +6,9 @@ module rb_tb;
 
   localparam int HalfPeriodPs = 1389;
   localparam int ResetClocks = 20;
+  localparam longint IrqSettle = 64;
+  localparam longint IrqTimer = 200;
+  localparam longint ReleaseClocks = 2;
 
   // clock, reset and station time
   logic                    clk;
@@ -94,6 +97,21 @@ module rb_tb;
   longint                  min_full_clocks;
   longint                  full_clocks;
   int                      largest_burst;
+  bit                      reset_busy;
+  bit                      reset_asserted;
+
+  // interrupt checks
+  bit                      irq_logging;
+  bit                      irq_log                  [longint];
+  longint                  irq_rise_clocks;
+  longint                  irq_fall_clocks;
+  longint                  apb_write_clocks;
+  int                      irq_records_published;
+
+  // check values from the model's independent CRC, by channel, enable, burst and index
+  bit              [ 31:0] check_values             [string];
+  int                      check_values_compared;
+  int                      crc_switches;
 
   // timed actions: lane 0 line and the operation's words
   typedef struct {
@@ -343,6 +361,10 @@ module rb_tb;
               "min_incomplete": min_incomplete = int'(value);
               "min_full_clocks": min_full_clocks = value;
               "early_samples": early_samples = int'(value);
+              "reset_busy": begin
+                parsed &= value <= 1;
+                reset_busy = value[0];
+              end
               "dump_channel": begin
                 parsed &= value < 64;
                 dump_channel = int'(value);
@@ -450,6 +472,7 @@ module rb_tb;
       if (!u_mem.has_record(address)) begin
         tb_fail($sformatf("slot %0d is published but no write to it completed", ring_cons));
       end else begin
+        check_value_of(u_mem.records[address]);
         u_chk.check_record(u_mem.records[address], ring_cons, u_mem.response_clock[address]);
       end
       slots.push_back(ring_cons);
@@ -502,6 +525,7 @@ module rb_tb;
       run_actions();
       if (reset_pass) begin
         while (longint'(u_lane0.lines_done) < reset_line) @(posedge clk);
+        if (reset_busy) reset_ports_busy();
         u_lane0.stop_request = 1;
         u_lane1.stop_request = 1;
       end
@@ -535,7 +559,11 @@ module rb_tb;
         for (int k = 1; k < words.size(); k++) action.words.push_back(words[k]);
         case (words[1])
           "W", "P", "R", "D": parsed = 1;
-          "S": parsed = words.size() == 2;
+          "S", "I", "K": parsed = words.size() == 2;
+          "M": begin
+            bit [255:0] causes;
+            parsed = words.size() == 3 && parse_hex(words[2], causes) > 0 && causes < 256'd128;
+          end
           "E", "H", "A":
           parsed = words.size() == 3 && parse_dec(words[2], value) && value >= 0
               && (words[1] != "E" || value < 64);
@@ -570,6 +598,13 @@ module rb_tb;
           u_chk.end_enable(int'(value));
         end
         "S": restart_ring();
+        "I": irq_records();
+        "K": switch_crc();
+        "M": begin
+          bit [255:0] causes;
+          void'(parse_hex(actions[n].words[1], causes));
+          irq_masks(causes < 256'd128 ? 32'(causes) : 32'h0);
+        end
         "H": begin
           void'(parse_dec(actions[n].words[1], value));
           hold_until = cycle + value;
@@ -756,6 +791,457 @@ module rb_tb;
     if (crc_check_value(message, cfg) != 32'h00F5_8A4C) tb_fail("CRC-24 self test");
   endtask
 
+  // Edge index of a simulation time: edge k is the k-th rising clock edge from 0.
+  function automatic longint edge_of(input time at);
+    return longint'((at - time'(HalfPeriodPs)) / time'(2 * HalfPeriodPs));
+  endfunction
+
+  function automatic longint now_edge();
+    return edge_of($time);
+  endfunction
+
+  // irq as sampled at every edge while the interrupt checks log it
+  always @(posedge clk) if (irq_logging) irq_log[cycle] = irq;
+
+  // First logged edge from first to last where irq has a value, or -1.
+  function automatic longint irq_first(input longint first, input longint last, input bit value);
+    for (longint x = first; x <= last; x++) begin
+      if (irq_log.exists(x) && irq_log[x] == value) return x;
+    end
+    return -1;
+  endfunction
+
+  // Compare the logged irq with one value over a span of edges.
+  function automatic void irq_expect(input longint first, input longint last, input bit value,
+                                     input string what);
+    for (longint x = first; x <= last; x++) begin
+      if (!irq_log.exists(x) || irq_log[x] != value) begin
+        tb_fail($sformatf("irq %s at edge %0d (%0d clocks into %0d to %0d), expected %0d: %s",
+                          irq_log.exists(x) ? (irq_log[x] ? "high" : "low") : "not logged", x,
+                          x - first, first, last, value, what));
+        return;
+      end
+    end
+  endfunction
+
+  // Wait until a write response is held in the memory.
+  task automatic wait_response(output bit ok);
+    longint limit;
+    limit = cycle + 400000;
+    while (!u_mem.response_waiting() && cycle < limit) @(posedge clk);
+    ok = u_mem.response_waiting();
+    if (!ok) tb_fail($sformatf("interrupt checks: no record to publish by clock %0d", cycle));
+  endtask
+
+  // Release the held response so that its handshake falls on a chosen edge.
+  task automatic release_at_edge(input longint handshake, output longint taken);
+    int done;
+    done = u_mem.writes_done;
+    u_mem.release_at = handshake - 1;
+    while (u_mem.writes_done == done) @(posedge clk);
+    taken = u_mem.last_response_edge;
+    if (taken != handshake) begin
+      tb_fail($sformatf("response released at edge %0d, asked for %0d", taken, handshake));
+    end
+  endtask
+
+  // Publish one record a few clocks from now; returns the edge of its write response.
+  task automatic publish_one(output longint taken, output bit ok);
+    wait_response(ok);
+    if (!ok) return;
+    release_at_edge(now_edge() + 4, taken);
+    irq_records_published++;
+  endtask
+
+  // Write IRQ_STATUS so that the write completes on a chosen edge; returns the edge.
+  task automatic w1c_at_edge(input bit [31:0] bits, input longint complete_edge,
+                             output longint done_edge);
+    while (now_edge() < complete_edge - apb_write_clocks) @(posedge clk);
+    u_apb.write(RB_REG_IRQ_STATUS, bits);
+    done_edge = edge_of(u_apb.last_end);
+  endtask
+
+  // Clear RECORDS with nothing published nearby and measure the clocks from the write to irq low.
+  task automatic clear_records(output longint fall_clocks);
+    longint start;
+    longint done_edge;
+    longint low;
+    start = now_edge() + 1;
+    while (now_edge() < start) @(posedge clk);
+    u_apb.write(RB_REG_IRQ_STATUS, 32'h1);
+    done_edge = edge_of(u_apb.last_end);
+    apb_write_clocks = done_edge - start;
+    repeat (int'(IrqSettle)) @(posedge clk);
+    low = irq_first(done_edge, done_edge + IrqSettle - 2, 1'b0);
+    fall_clocks = low - done_edge;
+    if (low < 0) begin
+      tb_fail($sformatf("irq still high %0d clocks after RECORDS was cleared", IrqSettle));
+    end
+    else irq_expect(low, now_edge() - 1, 1'b0, "after RECORDS was cleared");
+    u_apb.check(RB_REG_IRQ_STATUS, 32'h1, 32'h0);
+  endtask
+
+  // Clear RECORDS again; irq must fall as fast as the first time.
+  task automatic clear_again();
+    longint fall;
+    clear_records(fall);
+    if (fall != irq_fall_clocks) begin
+      tb_fail($sformatf("irq fell %0d clocks after a W1C, %0d the first time", fall,
+                        irq_fall_clocks));
+    end
+  endtask
+
+  // Publish one record and return the clocks from its response to irq high.
+  task automatic publish_and_rise(input longint quiet_from, output longint rise_clocks,
+                                  output bit ok);
+    longint taken;
+    longint high;
+    rise_clocks = -1;
+    publish_one(taken, ok);
+    if (!ok) return;
+    repeat (int'(IrqSettle)) @(posedge clk);
+    high = irq_first(taken, taken + IrqSettle - 2, 1'b1);
+    if (high < 0) begin
+      tb_fail($sformatf("irq not high within %0d clocks of a record with count 1", IrqSettle));
+      ok = 0;
+      return;
+    end
+    irq_expect(quiet_from, high - 1, 1'b0, "before the record was published");
+    irq_expect(high, now_edge() - 1, 1'b1, "after the record was published");
+    rise_clocks = high - taken;
+  endtask
+
+  // Check RECORDS coalescing by count and by timer, and a W1C of IRQ_STATUS that meets a new
+  // record in one clock, against the irq pin at every edge. The memory holds each write
+  // response until the checks release it, so every publication falls on a chosen edge.
+  task automatic irq_records();
+    longint rise;
+    longint taken;
+    longint quiet;
+    longint expected_edge;
+    longint high;
+    bit ok;
+    int same_clock;
+
+    while (draining) @(posedge clk);
+    draining = 1;
+    u_mem.hold_responses = 1;
+    irq_logging = 1;
+    $display("tb: interrupt checks start at clock %0d", cycle);
+    u_apb.write(RB_REG_IRQ_ENABLE, 32'h0);
+    u_apb.write(RB_REG_IRQ_COAL, 32'h0000_0001);
+    u_apb.write(RB_REG_IRQ_STATUS, 32'h7F);
+    u_apb.write(RB_REG_IRQ_ENABLE, 32'h1);
+    u_apb.check(RB_REG_IRQ_STATUS, 32'h1, 32'h0);
+
+    // Measure the response-to-irq and clear-to-irq clocks, which the specification leaves free.
+    quiet = now_edge();
+    publish_and_rise(quiet, irq_rise_clocks, ok);
+    if (!ok) begin
+      irq_records_end();
+      return;
+    end
+    clear_records(irq_fall_clocks);
+    $display("tb: irq rises %0d clocks after a write response, falls %0d clocks after a W1C",
+             irq_rise_clocks, irq_fall_clocks);
+
+    // Count 3 without timer: two records leave irq low, the third raises it.
+    u_apb.write(RB_REG_IRQ_COAL, 32'h0000_0003);
+    quiet = now_edge();
+    for (int n = 0; n < 2; n++) begin
+      publish_one(taken, ok);
+      if (!ok) break;
+    end
+    publish_one(taken, ok);
+    repeat (int'(IrqSettle)) @(posedge clk);
+    irq_expect(quiet, taken + irq_rise_clocks - 1, 1'b0, "before the third record, count 3");
+    irq_expect(taken + irq_rise_clocks, now_edge() - 1, 1'b1, "from the third record, count 3");
+
+    // A record published while RECORDS is set does not count after the clear.
+    publish_one(taken, ok);
+    clear_again();
+    quiet = now_edge();
+    for (int n = 0; n < 2; n++) publish_one(taken, ok);
+    repeat (int'(IrqSettle)) @(posedge clk);
+    irq_expect(quiet, now_edge() - 1, 1'b0, "two records after the clear, count 3");
+    publish_one(taken, ok);
+    repeat (int'(IrqSettle)) @(posedge clk);
+    irq_expect(quiet, taken + irq_rise_clocks - 1, 1'b0, "before the third record after the clear");
+    irq_expect(taken + irq_rise_clocks, now_edge() - 1, 1'b1,
+               "from the third record after the clear");
+    clear_again();
+
+    // Count 0 acts as 1.
+    u_apb.write(RB_REG_IRQ_COAL, 32'h0000_0000);
+    quiet = now_edge();
+    publish_one(taken, ok);
+    repeat (int'(IrqSettle)) @(posedge clk);
+    irq_expect(quiet, taken + irq_rise_clocks - 1, 1'b0, "before the record, count 0");
+    irq_expect(taken + irq_rise_clocks, now_edge() - 1, 1'b1, "from the record, count 0");
+    clear_again();
+
+    // Timer without count: the timer runs from the first record after the clear, and a second
+    // record does not restart it. The rise may be one clock either side of the count rise plus
+    // the timer, because the specification does not say in which clock publication counts.
+    u_apb.write(RB_REG_IRQ_COAL, {24'(IrqTimer), 8'hFF});
+    quiet = now_edge();
+    publish_one(taken, ok);
+    repeat (int'(IrqTimer / 4)) @(posedge clk);
+    begin
+      longint second;
+      publish_one(second, ok);
+      $display("tb: second record %0d clocks after the first, while the timer runs",
+               second - taken);
+    end
+    expected_edge = taken + irq_rise_clocks + IrqTimer;
+    while (now_edge() < expected_edge + IrqSettle) @(posedge clk);
+    high = irq_first(quiet, expected_edge + IrqSettle - 2, 1'b1);
+    $display("tb: timer %0d raised irq %0d clocks after the first record (count rise plus %0d)",
+             IrqTimer, high - taken, high - taken - irq_rise_clocks);
+    if (high < expected_edge - 1 || high > expected_edge + 1) begin
+      tb_fail($sformatf("timer %0d: irq high at edge %0d, expected %0d", IrqTimer, high,
+                        expected_edge));
+    end else begin
+      irq_expect(quiet, high - 1, 1'b0, "before the timer ran out");
+      irq_expect(high, now_edge() - 1, 1'b1, "after the timer ran out");
+    end
+    clear_again();
+
+    // No record after the clear: the timer does not run.
+    quiet = now_edge();
+    repeat (int'(2 * IrqTimer)) @(posedge clk);
+    irq_expect(quiet, now_edge() - 1, 1'b0, "no record since the clear, timer only");
+
+    // Count 2 with a longer timer: the count comes first.
+    u_apb.write(RB_REG_IRQ_COAL, {24'(3 * IrqTimer), 8'h02});
+    quiet = now_edge();
+    publish_one(taken, ok);
+    publish_one(taken, ok);
+    repeat (int'(IrqSettle)) @(posedge clk);
+    irq_expect(quiet, taken + irq_rise_clocks - 1, 1'b0, "before the second record, count 2");
+    irq_expect(taken + irq_rise_clocks, now_edge() - 1, 1'b1, "from the second record, count 2");
+    clear_again();
+
+    // W1C of RECORDS placed from two clocks before to two clocks after the clock in which a new
+    // record sets it. In the same clock the cause stays set, so irq never falls.
+    u_apb.write(RB_REG_IRQ_COAL, 32'h0000_0001);
+    same_clock = 0;
+    for (int offset = -2; offset <= 2; offset++) begin
+      longint write_edge;
+      longint done_edge;
+      longint set_edge;
+      longint clear_edge;
+      longint response_edge;
+      int responses_before;
+      bit [31:0] status;
+      quiet = now_edge();
+      publish_and_rise(quiet, rise, ok);
+      if (!ok) break;
+      if (rise != irq_rise_clocks) begin
+        tb_fail($sformatf("irq rose %0d clocks after a response, %0d before", rise,
+                          irq_rise_clocks));
+      end
+      wait_response(ok);
+      if (!ok) break;
+      responses_before = u_mem.writes_done;
+      write_edge = now_edge() + 8 + irq_rise_clocks + apb_write_clocks;
+      response_edge = write_edge + irq_fall_clocks + longint'(offset) - irq_rise_clocks;
+      u_mem.release_at = response_edge - 1;
+      w1c_at_edge(32'h1, write_edge, done_edge);
+      while (u_mem.writes_done == responses_before) @(posedge clk);
+      response_edge = u_mem.last_response_edge;
+      irq_records_published++;
+      repeat (int'(IrqSettle)) @(posedge clk);
+      set_edge = response_edge + irq_rise_clocks;
+      clear_edge = done_edge + irq_fall_clocks;
+      if (set_edge == clear_edge) same_clock++;
+      $display("tb: W1C at edge %0d, record response at edge %0d, clear %0d clocks from the set",
+               done_edge, response_edge, clear_edge - set_edge);
+      for (longint x = done_edge - 4; x < now_edge(); x++) begin
+        bit want;
+        want = x < clear_edge || (set_edge >= clear_edge && x >= set_edge);
+        if (!irq_log.exists(x) || irq_log[x] != want) begin
+          tb_fail($sformatf("irq at edge %0d is %0d, expected %0d (W1C done at %0d, record at %0d)",
+                            x, irq_log.exists(x) ? int'(irq_log[x]) : -1, want, done_edge,
+                            response_edge));
+          break;
+        end
+      end
+      u_apb.read(RB_REG_IRQ_STATUS, status);
+      if (status[0] != (set_edge >= clear_edge)) begin
+        tb_fail($sformatf("IRQ_STATUS 0x%08h after a W1C %0d clocks from a new record", status,
+                          clear_edge - set_edge));
+      end
+      if (status[0]) clear_again();
+    end
+    if (same_clock == 0) tb_fail("no W1C met a new record in the same clock");
+    irq_records_end();
+  endtask
+
+  // Let the held responses go and hand the ring back to software.
+  task automatic irq_records_end();
+    u_mem.hold_responses = 0;
+    u_apb.write(RB_REG_IRQ_COAL, 32'h0000_0001);
+    $display("tb: interrupt record checks done at clock %0d, %0d records published one by one",
+             cycle, irq_records_published);
+    irq_logging = 0;
+    irq_log.delete();
+    draining = 0;
+  endtask
+
+  // With every event of the case over, IRQ_STATUS must hold exactly the causes the model
+  // expects. irq must then follow the OR of the enabled causes for every enable mask, and each
+  // cause must clear alone.
+  task automatic irq_masks(input bit [31:0] expected);
+    bit [31:0] status;
+    bit [31:0] remaining;
+    while (draining) @(posedge clk);
+    draining = 1;
+    irq_logging = 1;
+    $display("tb: interrupt mask checks at clock %0d, expected causes 0x%02h", cycle, expected);
+    u_apb.write(RB_REG_IRQ_STATUS, 32'h1);
+    u_apb.read(RB_REG_IRQ_STATUS, status);
+    if (status != expected) begin
+      tb_fail($sformatf("IRQ_STATUS 0x%08h, the model expects 0x%08h", status, expected));
+    end
+    for (bit [31:0] mask = 0; mask < 128; mask++) begin
+      longint first;
+      u_apb.write(RB_REG_IRQ_ENABLE, mask);
+      first = now_edge() + 4;
+      repeat (8) @(posedge clk);
+      irq_expect(first, now_edge() - 1, |(status & mask),
+                 $sformatf("IRQ_ENABLE 0x%02h, IRQ_STATUS 0x%02h", mask, status));
+    end
+    u_apb.check(RB_REG_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h7F);
+    remaining = status;
+    for (int cause = 0; cause < 7; cause++) begin
+      longint first;
+      if (!status[cause]) continue;
+      u_apb.write(RB_REG_IRQ_STATUS, 32'h1 << cause);
+      remaining[cause] = 1'b0;
+      u_apb.check(RB_REG_IRQ_STATUS, 32'hFFFF_FFFF, remaining);
+      first = now_edge() + 2;
+      repeat (8) @(posedge clk);
+      irq_expect(first, now_edge() - 1, |remaining, $sformatf("cause %0d cleared alone", cause));
+    end
+    u_apb.write(RB_REG_IRQ_ENABLE, 32'h0);
+    irq_logging = 0;
+    irq_log.delete();
+    draining = 0;
+  endtask
+
+  // Read the check values that the model computed with an independent CRC for every record.
+  task automatic load_check_values(input string path, output bit ok);
+    int fd;
+    int number;
+    string line;
+    string words[$];
+    ok = 1;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      longint value[4];
+      bit [255:0] check;
+      bit parsed;
+      number++;
+      if (is_blank_or_comment(line)) continue;
+      split_words(line, words);
+      parsed = words.size() == 5;
+      for (int k = 0; k < 4 && parsed; k++) begin
+        parsed &= parse_dec(words[k], value[k]) && value[k] >= 0;
+      end
+      parsed &= words.size() == 5 && parse_hex(words[4], check) > 0 && check[255:32] == 0;
+      if (!parsed) begin
+        tb_fail($sformatf("%s line %0d cannot be parsed: %s", path, number, line));
+        ok = 0;
+        break;
+      end
+      check_values[$sformatf("%0d %0d %0d %0d", value[0], value[1], value[2], value[3])] =
+          check[31:0];
+    end
+    $fclose(fd);
+    $display("tb: %0d check values from %s", check_values.size(), path);
+  endtask
+
+  // Compare a record's check value and pass bit with the model's independent check value.
+  function automatic void check_value_of(input record_t record);
+    record_fields_t got;
+    string key;
+    bit [31:0] field;
+    got = unpack_record(record);
+    key = $sformatf("%0d %0d %0d %0d", got.channel, u_chk.channel_enable[got.channel],
+                    got.burst_seq, got.index);
+    if (!check_values.exists(key)) return;
+    check_values_compared++;
+    field = crc_field(got.message, u_chk.crc.degree);
+    if (got.check_value != check_values[key] || got.crc_pass != int'(field == check_values[key]))
+    begin
+      tb_fail($sformatf(
+              "channel %0d burst %0d index %0d: V 0x%08h pass %0d, independent CRC gives V 0x%08h",
+              got.channel,
+              got.burst_seq,
+              got.index,
+              got.check_value,
+              got.crc_pass,
+              check_values[key]
+              ));
+    end
+  endfunction
+
+  // Drain the ring with the CRC settings in force, then take the settings written since.
+  task automatic switch_crc();
+    drain_ring();
+    u_chk.crc = crc_settings();
+    crc_switches++;
+    $display("tb: CRC from clock %0d: degree %0d poly 0x%08h init 0x%08h xorout 0x%08h reflect %0d",
+             cycle, u_chk.crc.degree, u_chk.crc.poly, u_chk.crc.init, u_chk.crc.xorout,
+             u_chk.crc.reflect);
+  endtask
+
+  // Reset the block and the memory while both lanes present samples, writes are outstanding
+  // and an APB transfer is in its access phase.
+  task automatic reset_ports_busy();
+    longint limit;
+    bit found;
+    stop_ring_software();
+    fork
+      begin
+        bit [31:0] unused;
+        while (!reset_asserted) u_apb.read(RB_REG_ID, unused);
+      end
+    join_none
+    limit = cycle + 400000;
+    found = 0;
+    while (!found && cycle < limit) begin
+      @(negedge clk);
+      found = s0_axis_tvalid && s1_axis_tvalid && psel && penable
+          && u_mem.writes_issued > u_mem.writes_done;
+    end
+    if (!found) tb_fail("no clock found with every port busy for the reset");
+    reset_asserted = 1;
+    rst_n = 1'b0;
+    $display("tb: reset at clock %0d, lane 0 line %0d, lanes and APB busy, %0d writes outstanding",
+             cycle, u_lane0.lines_done, u_mem.writes_issued - u_mem.writes_done);
+  endtask
+
+  // After a reset with every port busy, each port must take its first access promptly: the
+  // first lane sample once the internal reset ends, and the first write at a ready memory.
+  task automatic check_first_accesses();
+    longint lane_clocks;
+    lane_clocks = u_lane0.early_first_accept - release_clock;
+    $display("tb: after the release, first lane sample in %0d clocks, first write at %0d and %0d",
+             lane_clocks, u_mem.first_aw_edge - release_clock, u_mem.first_w_edge - release_clock);
+    if (lane_clocks > ReleaseClocks + 1) begin
+      tb_fail($sformatf("first lane sample accepted %0d clocks after the release", lane_clocks));
+    end
+    if (u_mem.first_aw_edge < 0 || u_mem.first_w_edge < 0) begin
+      tb_fail("no write after the reset");
+    end
+  endtask
+
   // Stop a hung run and a run with too many errors.
   always @(posedge clk) begin
     if (watchdog_clocks > 0 && cycle >= watchdog_clocks) begin
@@ -814,6 +1300,15 @@ module rb_tb;
     groups_running = 0;
     min_full_clocks = 0;
     full_clocks = 0;
+    reset_busy = 0;
+    reset_asserted = 0;
+    irq_logging = 0;
+    irq_rise_clocks = 0;
+    irq_fall_clocks = 0;
+    apb_write_clocks = 2;
+    irq_records_published = 0;
+    check_values_compared = 0;
+    crc_switches = 0;
 
     // Give the reset a falling edge before the first clock edge.
     rst_n = 1'b1;
@@ -846,6 +1341,8 @@ module rb_tb;
     u_chk.load({case_dir, "/expected.txt"}, ok);
     all_ok &= ok;
     load_actions({case_dir, "/actions.txt"}, ok);
+    all_ok &= ok;
+    load_check_values({case_dir, "/check_values.txt"}, ok);
     all_ok &= ok;
     if (all_ok) begin
       u_chk.check_lines(ok);
@@ -881,6 +1378,7 @@ module rb_tb;
     u_mem.error_write = axi_error;
     u_mem.ring_base = ring_base;
     u_mem.ring_size = ring_size;
+    u_mem.ready_after_reset = reset_busy;
     u_chk.exact = exact;
     u_chk.latency_limit_us = latency_us;
     u_chk.stop_allowed = (axi_error >= 0 && !has_restart);
@@ -957,6 +1455,7 @@ module rb_tb;
                u_lane1.lines_done);
 
       // Reset the block and the memory in traffic, between clock edges.
+      if (reset_pass && reset_busy) continue;
       if (reset_pass) begin
         stop_ring_software();
         $display("tb: reset in traffic at clock %0d, lane 0 line %0d, %0d writes outstanding",
@@ -970,6 +1469,8 @@ module rb_tb;
       stop_ring_software();
       drain_ring();
     end
+
+    if (reset_busy) check_first_accesses();
 
     // Run the final register checks, where the case has them.
     path = {case_dir, "/final.txt"};
@@ -987,6 +1488,13 @@ module rb_tb;
       if (full_clocks < min_full_clocks) begin
         tb_fail($sformatf("ring full for %0d clocks, the case needs %0d", full_clocks,
                           min_full_clocks));
+      end
+    end
+    if (check_values.size() > 0) begin
+      $display("tb: %0d records compared with the independent check value, CRC taken %0d times",
+               check_values_compared, crc_switches);
+      if (check_values_compared < check_values.size()) begin
+        tb_fail("not every expected record was compared with its check value");
       end
     end
     if (u_chk.dump_fd != 0) $fclose(u_chk.dump_fd);
