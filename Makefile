@@ -33,7 +33,7 @@ TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
 TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
-	crc_alarm back_to_back_busy crc_reprogram reset_busy_ports
+	crc_alarm back_to_back_busy crc_reprogram reset_busy_ports irq_coalesce
 SIM_CASES ?= one_burst_r12
 KNOWN_FAIL ?= pm_wrap_r12 latency_1msym ring_hold
 

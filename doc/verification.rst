@@ -180,7 +180,8 @@ every write response until the check releases it on a chosen edge. Publication t
 on a known clock, and nothing else changes ``irq``. The specification does not fix the clocks
 from a write response to ``irq`` high, nor from a W1C of ``IRQ_STATUS`` to ``irq`` low, so the
 check measures both once on a lone record and requires the same figures on every later record
-and clear. The steps are these:
+and clear. A step that needs two records close together first waits until the memory holds two
+responses. The steps are these:
 
 - count 3 without timer: ``irq`` low through two records and high from the third, and a record
   published while the cause is set does not count after the clear;
@@ -486,6 +487,11 @@ target, and must be listed in the README's known issues.
        channels end a one-message burst about 8 symbols before each of the first two ends
      - bit-exact records and one station time per burst while a channel's next burst is detected
        before its previous burst's last message is checked, statistics counters
+   * - ``irq_coalesce``
+     - four-message rate-3/4 bursts on eight channels, a reserved-rate header, samples of the
+       other lane and a CRC failure on a channel with alarm threshold 0
+     - ``RECORDS`` by count, timer and both, W1C against a new record in the same clock, every
+       enable mask, each cause cleared alone (see Interrupts)
    * - ``crc_reprogram``
      - one-message bursts on three of four channels in each of eight CRC settings (degrees 8,
        16, 24 and 32, reflected and not, with initial values and final XOR, CRC-32 among them),

@@ -202,6 +202,11 @@ module rb_axi_mem
     return b_queue.size() > 0 && b_queue[0].ready_at <= cycle && !bvalid;
   endfunction
 
+  // Tell whether two responses wait for their release.
+  function automatic bit two_responses_waiting();
+    return b_queue.size() > 1 && b_queue[1].ready_at <= cycle && !bvalid;
+  endfunction
+
   // Tell whether a slot holds a completed record.
   function automatic bit has_record(input bit [39:0] address);
     return records.exists(address);

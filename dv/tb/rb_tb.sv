@@ -833,6 +833,16 @@ module rb_tb;
     if (!ok) tb_fail($sformatf("interrupt checks: no record to publish by clock %0d", cycle));
   endtask
 
+  // Wait until two write responses are held, so that two records can be published close
+  // together whatever the spacing of the case's records.
+  task automatic wait_two_responses(output bit ok);
+    longint limit;
+    limit = cycle + 400000;
+    while (!u_mem.two_responses_waiting() && cycle < limit) @(posedge clk);
+    ok = u_mem.two_responses_waiting();
+    if (!ok) tb_fail($sformatf("interrupt checks: no two records to publish by clock %0d", cycle));
+  endtask
+
   // Release the held response so that its handshake falls on a chosen edge.
   task automatic release_at_edge(input longint handshake, output longint taken);
     int done;
@@ -984,6 +994,7 @@ module rb_tb;
     // record does not restart it. The rise may be one clock either side of the count rise plus
     // the timer, because the specification does not say in which clock publication counts.
     u_apb.write(RB_REG_IRQ_COAL, {24'(IrqTimer), 8'hFF});
+    wait_two_responses(ok);
     quiet = now_edge();
     publish_one(taken, ok);
     repeat (int'(IrqTimer / 4)) @(posedge clk);
@@ -992,6 +1003,7 @@ module rb_tb;
       publish_one(second, ok);
       $display("tb: second record %0d clocks after the first, while the timer runs",
                second - taken);
+      if (second - taken >= IrqTimer) tb_fail("the second record came after the timer ran out");
     end
     expected_edge = taken + irq_rise_clocks + IrqTimer;
     while (now_edge() < expected_edge + IrqSettle) @(posedge clk);
@@ -1014,6 +1026,7 @@ module rb_tb;
 
     // Count 2 with a longer timer: the count comes first.
     u_apb.write(RB_REG_IRQ_COAL, {24'(3 * IrqTimer), 8'h02});
+    wait_two_responses(ok);
     quiet = now_edge();
     publish_one(taken, ok);
     publish_one(taken, ok);
