@@ -944,7 +944,7 @@ module rb_tb;
     u_apb.write(RB_REG_IRQ_ENABLE, 32'h1);
     u_apb.check(RB_REG_IRQ_STATUS, 32'h1, 32'h0);
 
-    // Measure the response-to-irq and clear-to-irq clocks, which the specification leaves free.
+    // Measure the response-to-irq and clear-to-irq clocks, which no rule fixes.
     quiet = now_edge();
     publish_and_rise(quiet, irq_rise_clocks, ok);
     if (!ok) begin
@@ -992,7 +992,7 @@ module rb_tb;
 
     // Timer without count: the timer runs from the first record after the clear, and a second
     // record does not restart it. The rise may be one clock either side of the count rise plus
-    // the timer, because the specification does not say in which clock publication counts.
+    // the timer, because the clock in which a record counts as published is not defined.
     u_apb.write(RB_REG_IRQ_COAL, {24'(IrqTimer), 8'hFF});
     wait_two_responses(ok);
     quiet = now_edge();
