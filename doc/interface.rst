@@ -220,7 +220,8 @@ is the value of zlib's ``crc32`` over the covered bits packed into 28 bytes, eac
 eight bits with the first bit as its most significant bit.
 
 The settings are read when a message's parity check starts. Change them only while no burst is in
-flight on any channel, or messages in flight may be checked with either setting.
+flight on any channel, or messages in flight may be checked with either setting. A burst is in
+flight from its detection until its last record is written or the burst is dropped or aborted.
 
 Records
 -------
@@ -552,10 +553,13 @@ any value to clear.
      - ``ALARM``
      - a channel alarm bit was set
 
-``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. A cause that is set in the
-same clock as a W1C write clears it stays set. The ``RECORDS`` cause is set when the records
-published since it was last cleared reach ``IRQ_COAL`` count, or when the timer has run for its
-programmed number of clocks since the first record published after the last clear.
+``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. It is the OR of
+registers, so it follows a write of ``IRQ_STATUS`` or ``IRQ_ENABLE`` in the first clock after the
+write's APB access completes. A cause that is set in the same clock as a W1C write clears it stays
+set. The ``RECORDS`` cause is set when the records published since it was last cleared reach
+``IRQ_COAL`` count, or when the timer has run for its programmed number of clocks since the first
+record published after the last clear. A record is published in the clock after the handshake of
+its OKAY write response, and ``RECORDS`` is set in the clock after that.
 
 .. list-table:: Per-channel registers, channel c at 0x1000 + 16·c
    :header-rows: 1
