@@ -121,8 +121,246 @@ them.
 Ingest
 ~~~~~~
 
+Each lane input sample carries I in ``tdata`` bits 11:0 and Q in bits 27:16, both s12.0. The
+ingest unit accepts two samples of one channel at least 32 clocks apart. A sample of a disabled
+channel is accepted and dropped, and a sample of the other lane's channel is accepted, dropped
+and reported on ``ig_lane_err_o``. Every other accepted sample becomes one item, unless its
+channel is disabled or its epoch has changed two clocks after the transfer.
+
+The AGC holds one gain G per channel, a base-2 logarithm in s24.20. The first sample of a
+channel after ``CH_CTRL.ENABLE`` is set reads G = 0, and every later sample reads the value that
+the channel's previous sample wrote. A sample is scaled with the G it reads, and G is then
+updated from that sample's own output, so the next sample of the channel sees the new value.
+
+The scale splits G into an exponent e (bits 23:20, signed) and a mantissa index (bits 19:13).
+The mantissa m is ``rb_agc_mant`` of the index, a u11.10 value equal to
+round(1024·2^((index + 0.5)/128)) from the generated ``rb_ing_coef.vh``. With n = 10 − e, which
+lies from 5 to 14 over the clamped range of G, each rail becomes
+
+   I' = round(I·m / 2^n), clamped to −2047 to +2047
+
+and Q' likewise.
+
+The update uses the target T (``AGC`` bits 15:0) and the update shift s (``AGC`` bits 20:16):
+
+   P = I'^2 + Q'^2
+   G = clamp(G + ((2·T^2 − P) >>> s), −4·2^20, 6·2^20 − 1)
+
+The difference and the sum are exact before the clamp. T passes through two registers before
+it reaches the update and s does not, which matters only when ``AGC`` is written while channels
+run.
+
+.. list-table:: Items leaving ``rb_ing``
+   :header-rows: 1
+
+   * - port
+     - meaning
+   * - ``ig_valid_o``
+     - one item per kept sample, six clocks after the sample's transfer, at most one a clock
+   * - ``ig_ch_o``
+     - lane-local channel (``tuser`` bits 4:0)
+   * - ``ig_epoch_o``
+     - the channel's epoch at the transfer
+   * - ``ig_i_o``, ``ig_q_o``
+     - I' and Q' as s12.0, from −2047 to +2047
+   * - ``ig_lane_err_o``
+     - a one-clock pulse, one clock after each transfer of a sample for the other lane
+
 Timing
 ~~~~~~
+
+The timing unit passes every item through the anti-alias filter and the NCO, and each crossing
+of the NCO through the interpolator, the matched filter and the loop. Each stage keeps its own
+per-channel state. The loop writes its new step 30 clocks after the item left ``rb_ing``, before
+the channel's next sample reaches the NCO, so you can model a channel one sample at a time,
+through every stage in that order.
+
+.. list-table:: Per-channel state of ``rb_tim``
+   :header-rows: 1
+
+   * - state
+     - stage
+     - format
+     - value at the first item after enable
+   * - last 14 filter inputs, per rail
+     - anti-alias filter
+     - s12.0
+     - 0
+   * - phase φ
+     - NCO
+     - s35.32, in interpolant periods
+     - 0
+   * - next interpolant is mid
+     - NCO
+     - flag
+     - 0 (on-time)
+   * - symbol counter
+     - NCO
+     - u16.0
+     - 8
+   * - seed toggle
+     - NCO
+     - flag
+     - 0
+   * - last 3 filter outputs, per rail
+     - NCO
+     - s12.0
+     - 0
+   * - step σ
+     - NCO
+     - u32.32, in interpolant periods per sample
+     - ``CH_STEP`` until the loop's first write
+   * - seed mailbox (pending, half, frac)
+     - NCO
+     - flag, flag, s8
+     - not pending
+   * - last 32 interpolants and the seed toggles of the last 16
+     - matched filter
+     - s12.0, flags
+     - 0
+   * - last on-time and mid outputs, each with a valid flag and a seed toggle
+     - loop
+     - s12.0, flags
+     - 0, not valid
+   * - integrator v
+     - loop
+     - s34.32
+     - 0
+
+**Anti-alias filter.** The band b is taken from ``CH_STEP`` bits 31:24 at each item: 0 below
+0x40, 1 below 0x5B, 2 below 0x80 and 3 from 0x80. The taps are symmetric, h_k = h_(14−k), and
+h_0 to h_7 of band b are ``rb_aaf_coef({b, k})`` in s12.11 from the generated
+``rb_tim_coef.vh``. The 15 taps of a band sum to exactly 2048. With x[n] the current item and
+x[n−j] the channel's item j samples back, each rail is
+
+   a[n] = round((Σ_{k=0..6} h_k·(x[n−k] + x[n−14+k]) + h_7·x[n−7]) / 2^11), clamped to
+   −2047 to +2047
+
+**NCO.** The step σ is the loop's last written step, or ``CH_STEP`` before the loop has written
+one since the enable. For every filtered sample the NCO forms t = φ + σ. When t ≥ 1 it emits an
+interpolant and sets r = t − 1, otherwise r = t and it emits nothing. φ then becomes r, unless a
+seed is taken (below). The emitted interpolant is on-time or mid as the flag says, and the flag
+then toggles. It carries the symbol counter, which is incremented after every mid interpolant,
+and the seed toggle. Every filtered sample, whether it emits or not, enters the NCO's
+three-sample history.
+
+The interpolant lies δ = r/σ samples before the current sample. The NCO computes δ from a table
+seed and one Newton step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - definition
+     - format
+   * - λ
+     - leading zeros of ``CH_STEP``, limited to 3
+     - 0 to 3
+   * - r0
+     - ``rb_recip_seed`` of bits 30:25 of ``CH_STEP`` << λ
+     - u12.11
+   * - w
+     - bits 32:15 of σ << λ
+     - u18.17
+   * - c
+     - bits 28:11 of 2 − w·r0, or 0 when w·r0 > 2 (w·r0 is u30.28)
+     - u18.17
+   * - ρ
+     - bits 29:12 of r0·c (u30.28)
+     - u18.16
+   * - ν
+     - bits 32:15 of r << λ
+     - u18.17
+   * - δ
+     - (ν·ρ) >> 18, from the exact product
+     - u18.15
+   * - μ
+     - 2^15 − δ, or 0 when δ > 2^15
+     - u16.15
+
+**Interpolator.** The window is the four filter outputs x_(−1) = a[n−3], x_0 = a[n−2],
+x_1 = a[n−1] and x_2 = a[n], where a[n] caused the crossing, with 0 for samples before the
+enable. The cubic Lagrange polynomial through them is evaluated at x_0 + μ, so every
+interpolant lies exactly one sample after its crossing. Each rail is computed in quarter samples:
+
+   d3 = x_2 − x_(−1) + 3·(x_0 − x_1), d1 = 6·x_1 − 2·x_(−1) − 3·x_0 − x_2
+
+   c3 = (2731·d3) >>> 12, c2 = 2·(x_(−1) + x_1) − 4·x_0, c1 = (2731·d1) >>> 12, c0 = 4·x_0
+
+   h1 = (c3·μ) >>> 15, h2 = ((h1 + c2)·μ) >>> 15, h3 = ((h2 + c1)·μ) >>> 15
+
+   y = round((h3 + c0) / 4), clamped to −2047 to +2047
+
+Here μ is taken as the integer 0 to 32768, so each product is exact before its shift. The
+constant 2731/4096 stands for 2/3.
+
+**Matched filter.** With z[0] the current interpolant and z[j] the channel's interpolant j back,
+both phases in one sequence, and m_k = ``rb_mf_coef(k)`` in s12.11 for k = 0 to 16 (m_16 is the
+centre tap), each rail is
+
+   y = round((Σ_{k=0..15} m_k·(z[k] + z[32−k]) + m_16·z[16]) / 2^11), clamped to −2047 to +2047
+
+The output is named after its centre z[16]. It carries the current interpolant's phase (the same
+as the centre's), the symbol counter minus 8 modulo 2^16 and the centre's seed toggle. The first
+output after an enable is therefore the on-time output of symbol 0, and its window is mostly
+zeros.
+
+**Gardner error and loop.** The loop keeps the channel's last on-time and last mid output. A mid
+output only replaces the stored mid output. An on-time output y_(k+1) is compared with the stored
+on-time y_k and mid y_m, and the update is enabled when both are valid and all three carry the
+same seed toggle. So the one update whose outputs straddle a seed's move is skipped. With
+N = ``CH_STEP``, kp, ki and the clamp shift from ``TIM_LOOP``:
+
+   e = I_m·(I_(k+1) − I_k) + Q_m·(Q_(k+1) − Q_k)
+
+   u = (e·N[31:16]) >>> 4, with N[31:16] unsigned
+
+   p = u >>> kp and q = u >>> ki when the update is enabled, otherwise both are 0
+
+   v = clamp(v + q, −(N >> clamp), +(N >> clamp))
+
+   σ = clamp(N + p + v, max(N − (N >> 2), 1), min(N + (N >> 2), 2^32 − 1))
+
+Every sum is exact before its clamp, and the new v is the one added into σ. Every on-time output
+writes v and σ, also when the update is disabled. The y_(k+1) output then becomes the stored
+on-time output.
+
+**Seed move.** A seed (``dt_tseed_valid_i`` with ``dt_tseed_ch_i``, ``dt_tseed_half_i`` and
+``dt_tseed_frac_i``) overwrites the channel's half and frac and marks the mailbox pending. frac is
+s8.8 in symbols, so one LSB is 2^−7 interpolant periods. A seed posted at clock t is taken by the
+channel's first mid interpolant whose sample entered ``rb_tim`` at clock t − 6 or later. A post in
+the same clock as a take stays pending for a later mid interpolant, and an enable clears the
+mailbox. The interpolant that takes the seed gets its μ from r as above, and then
+
+   φ = r − (frac·2^−7 + half)
+
+which delays every later sampling instant by half a symbol when half is set and by frac/256
+symbols, so a negative frac brings them earlier. When this φ is 1 or more, which only a negative frac can cause, φ is set to 1 − 2^−32
+and the rest of the move is lost. The seed toggle flips, so the on-time interpolant after the
+take is the first to carry the new value.
+
+.. list-table:: Items leaving ``rb_tim``
+   :header-rows: 1
+
+   * - port
+     - meaning
+   * - ``tm_valid_o``
+     - one item per interpolant, 21 clocks after the ``rb_ing`` item that caused the crossing;
+       a channel's items alternate on-time and mid, starting on-time
+   * - ``tm_ch_o``, ``tm_epoch_o``
+     - lane-local channel and epoch of the item
+   * - ``tm_phase_o``
+     - 0 for on-time, 1 for mid
+   * - ``tm_sym_o``
+     - symbol index of the centre interpolant, from 0 after the enable, modulo 2^16; the
+       on-time and mid outputs of one symbol carry the same index
+   * - ``tm_tseq_o``
+     - the centre interpolant's seed toggle
+   * - ``tm_i_o``, ``tm_q_o``
+     - matched-filter output y as s12.0, from −2047 to +2047
+
+An item of a disabled channel or of an old epoch is dropped at the next stage of ``rb_tim``
+that checks, and a later enable starts every stage from the values in the state table.
 
 Detector
 ~~~~~~~~
