@@ -3,6 +3,7 @@ rtl/common/rb_rst_sync.v
 rtl/common/rb_ram_1p.v
 rtl/common/rb_ram_1r1w.v
 rtl/lane/rb_ing.v
+rtl/lane/rb_tim_fold.v
 rtl/lane/rb_tim_aaf.v
 rtl/lane/rb_tim_nco.v
 rtl/lane/rb_tim_farrow.v

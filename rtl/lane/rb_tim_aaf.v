@@ -119,12 +119,12 @@ module rb_tim_aaf (
   end
 
   // fold the symmetric taps
-  reg                  pre_valid_q;
-  reg [      CH_W-1:0] pre_ch_q;
-  reg [      EP_W-1:0] pre_epoch_q;
-  reg [    BAND_W-1:0] pre_band_q;
-  reg [UNIQ*PRE_W-1:0] pre_i_q;
-  reg [UNIQ*PRE_W-1:0] pre_q_q;
+  reg                   pre_valid_q;
+  reg  [      CH_W-1:0] pre_ch_q;
+  reg  [      EP_W-1:0] pre_epoch_q;
+  reg  [    BAND_W-1:0] pre_band_q;
+  wire [UNIQ*PRE_W-1:0] pre_i;
+  wire [UNIQ*PRE_W-1:0] pre_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,27 +134,15 @@ module rb_tim_aaf (
     end
   end
 
-  genvar k;
-  generate
-    for (k = 0; k < UNIQ; k = k + 1) begin : g_fold
-      localparam FAR = RB_AAF_TAPS - 1 - k;
-      wire signed [SMP_W-1:0] near_i = rd_win[k*PAIR_W+:SMP_W];
-      wire signed [SMP_W-1:0] near_q = rd_win[k*PAIR_W+SMP_W+:SMP_W];
-      if (FAR == k) begin : g_centre
-        always @(posedge clk) begin
-          pre_i_q[k*PRE_W+:PRE_W] <= {near_i[SMP_W-1], near_i};
-          pre_q_q[k*PRE_W+:PRE_W] <= {near_q[SMP_W-1], near_q};
-        end
-      end else begin : g_pair
-        wire signed [SMP_W-1:0] far_i = rd_win[FAR*PAIR_W+:SMP_W];
-        wire signed [SMP_W-1:0] far_q = rd_win[FAR*PAIR_W+SMP_W+:SMP_W];
-        always @(posedge clk) begin
-          pre_i_q[k*PRE_W+:PRE_W] <= near_i + far_i;
-          pre_q_q[k*PRE_W+:PRE_W] <= near_q + far_q;
-        end
-      end
-    end
-  endgenerate
+  rb_tim_fold #(
+      .TAPS (RB_AAF_TAPS),
+      .SMP_W(SMP_W)
+  ) u_fold (
+      .clk       (clk),
+      .fd_win_i  (rd_win),
+      .fd_pre_i_o(pre_i),
+      .fd_pre_q_o(pre_q)
+  );
 
   always @(posedge clk) begin
     pre_ch_q    <= rd_ch_q;
@@ -177,13 +165,14 @@ module rb_tim_aaf (
     end
   end
 
+  genvar k;
   generate
     for (k = 0; k < UNIQ; k = k + 1) begin : g_mul
       wire [TAP_W-1:0] tap = k;
       wire signed [RB_AAF_COEF_W-1:0] coef = rb_aaf_coef({pre_band_q, tap});
       always @(posedge clk) begin
-        mul_i_q[k*PROD_W+:PROD_W] <= $signed(pre_i_q[k*PRE_W+:PRE_W]) * coef;
-        mul_q_q[k*PROD_W+:PROD_W] <= $signed(pre_q_q[k*PRE_W+:PRE_W]) * coef;
+        mul_i_q[k*PROD_W+:PROD_W] <= $signed(pre_i[k*PRE_W+:PRE_W]) * coef;
+        mul_q_q[k*PROD_W+:PROD_W] <= $signed(pre_q[k*PRE_W+:PRE_W]) * coef;
       end
     end
   endgenerate

@@ -36,7 +36,6 @@ module rb_tim_mf (
   localparam HIST_W = HIST_N * PAIR_W;
   localparam WIN_W = HIST_W + PAIR_W;
   localparam UNIQ = RB_MF_HALF + 1;
-  localparam CENTRE = RB_MF_HALF;
   localparam PRE_W = SMP_W + 1;
   localparam PROD_W = PRE_W + RB_MF_COEF_W;
   localparam SUM_W = PROD_W + 5;
@@ -165,42 +164,31 @@ module rb_tim_mf (
   end
 
   // fold the symmetric taps
-  reg [UNIQ*PRE_W-1:0] pre_i_q;
-  reg [UNIQ*PRE_W-1:0] pre_q_q;
+  wire [UNIQ*PRE_W-1:0] pre_i;
+  wire [UNIQ*PRE_W-1:0] pre_q;
 
-  genvar k;
-  generate
-    for (k = 0; k < UNIQ; k = k + 1) begin : g_fold
-      localparam FAR = RB_MF_TAPS - 1 - k;
-      wire signed [SMP_W-1:0] near_i = rd_win[k*PAIR_W+:SMP_W];
-      wire signed [SMP_W-1:0] near_q = rd_win[k*PAIR_W+SMP_W+:SMP_W];
-      if (k == CENTRE) begin : g_centre
-        always @(posedge clk) begin
-          pre_i_q[k*PRE_W+:PRE_W] <= {near_i[SMP_W-1], near_i};
-          pre_q_q[k*PRE_W+:PRE_W] <= {near_q[SMP_W-1], near_q};
-        end
-      end else begin : g_pair
-        wire signed [SMP_W-1:0] far_i = rd_win[FAR*PAIR_W+:SMP_W];
-        wire signed [SMP_W-1:0] far_q = rd_win[FAR*PAIR_W+SMP_W+:SMP_W];
-        always @(posedge clk) begin
-          pre_i_q[k*PRE_W+:PRE_W] <= near_i + far_i;
-          pre_q_q[k*PRE_W+:PRE_W] <= near_q + far_q;
-        end
-      end
-    end
-  endgenerate
+  rb_tim_fold #(
+      .TAPS (RB_MF_TAPS),
+      .SMP_W(SMP_W)
+  ) u_fold (
+      .clk       (clk),
+      .fd_win_i  (rd_win),
+      .fd_pre_i_o(pre_i),
+      .fd_pre_q_o(pre_q)
+  );
 
   // constant multipliers
   reg [UNIQ*PROD_W-1:0] mul_i_q;
   reg [UNIQ*PROD_W-1:0] mul_q_q;
 
+  genvar k;
   generate
     for (k = 0; k < UNIQ; k = k + 1) begin : g_mul
       wire [TAP_W-1:0] tap = k;
       wire signed [RB_MF_COEF_W-1:0] coef = rb_mf_coef(tap);
       always @(posedge clk) begin
-        mul_i_q[k*PROD_W+:PROD_W] <= $signed(pre_i_q[k*PRE_W+:PRE_W]) * coef;
-        mul_q_q[k*PROD_W+:PROD_W] <= $signed(pre_q_q[k*PRE_W+:PRE_W]) * coef;
+        mul_i_q[k*PROD_W+:PROD_W] <= $signed(pre_i[k*PRE_W+:PRE_W]) * coef;
+        mul_q_q[k*PROD_W+:PROD_W] <= $signed(pre_q[k*PRE_W+:PRE_W]) * coef;
       end
     end
   endgenerate
