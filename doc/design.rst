@@ -308,7 +308,10 @@ zeros.
 **Gardner error and loop.** The loop keeps the channel's last on-time and last mid output. A mid
 output only replaces the stored mid output. An on-time output y_(k+1) is compared with the stored
 on-time y_k and mid y_m, and the update is enabled when both are valid and all three carry the
-same seed toggle. So the one update whose outputs straddle a seed's move is skipped. With
+same seed toggle. So the one update whose outputs straddle a seed's move is skipped. An
+on-time output whose toggle differs from that of a valid stored on-time output also takes v as 0
+before the update below, because before the move v holds the pull-in from the old phase, and a
+long run of equal symbols gives no error that would work it off. With
 N = ``CH_STEP``, kp, ki and the clamp shift from ``TIM_LOOP``:
 
    e = I_m·(I_(k+1) − I_k) + Q_m·(Q_(k+1) − Q_k)

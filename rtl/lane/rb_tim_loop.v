@@ -121,7 +121,13 @@ module rb_tim_loop (
       (rg_ch_epoch_i[rd_ch_q*EP_W+:EP_W] == rd_epoch_q);
   wire rd_on = rd_ok && !rd_mid_q;
   wire [HIST_W-1:0] rd_hist = first_hist_q[rd_ch_q] ? {HIST_W{1'b0}} : hist_rdata;
-  wire [INT_W-1:0] rd_int = first_int_q[rd_ch_q] ? {INT_W{1'b0}} : int_rdata;
+
+  // Restart the integrator at the first on-time output after a seed's move. Before the move it
+  // holds the pull-in from the old phase, which a long run of equal symbols, with no Gardner
+  // error to work it off, would carry to the end of the burst as a false clock offset.
+  wire rd_moved = rd_hist[HIST_ON_OK] && (rd_hist[HIST_ON_TSEQ] != rd_tseq_q);
+  wire [INT_W-1:0] rd_int = (first_int_q[rd_ch_q] || rd_moved) ? {INT_W{1'b0}} : int_rdata;
+
   wire [NCH-1:0] rd_mask = {{(NCH - 1) {1'b0}}, 1'b1} << rd_ch_q;
 
   always @(posedge clk or negedge rst_n) begin
