@@ -244,7 +244,7 @@ then toggles. It carries the symbol counter, which is incremented after every mi
 and the seed toggle. Every filtered sample, whether it emits or not, enters the NCO's
 three-sample history.
 
-The interpolant lies δ = r/σ samples before the current sample. The NCO computes δ from a table
+The crossing lies δ = r/σ samples before the current sample. The NCO computes δ from a table
 seed and one Newton step:
 
 .. list-table::
@@ -281,7 +281,7 @@ seed and one Newton step:
 **Interpolator.** The window is the four filter outputs x_(−1) = a[n−3], x_0 = a[n−2],
 x_1 = a[n−1] and x_2 = a[n], where a[n] caused the crossing, with 0 for samples before the
 enable. The cubic Lagrange polynomial through them is evaluated at x_0 + μ, so every
-interpolant lies exactly one sample after its crossing. Each rail is computed in quarter samples:
+interpolant is taken exactly one sample period before its crossing. Each rail is computed in quarter samples:
 
    d3 = x_2 − x_(−1) + 3·(x_0 − x_1), d1 = 6·x_1 − 2·x_(−1) − 3·x_0 − x_2
 
