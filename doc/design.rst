@@ -144,6 +144,7 @@ and Q' likewise.
 The update uses the target T (``AGC`` bits 15:0) and the update shift s (``AGC`` bits 20:16):
 
    P = I'^2 + Q'^2
+
    G = clamp(G + ((2·T^2 − P) >>> s), −4·2^20, 6·2^20 − 1)
 
 The difference and the sum are exact before the clamp. T passes through two registers before
