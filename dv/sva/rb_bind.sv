@@ -285,7 +285,9 @@ bind rb_tim rb_tim_chk u_tim_chk (
     .hist_we     (u_loop.rd_ok),
     .hist_waddr  (u_loop.rd_ch_q),
     .int_we      (u_loop.int_we),
-    .int_waddr   (u_loop.int_waddr)
+    .int_waddr   (u_loop.int_waddr),
+    .int_wdata   (u_loop.int_wdata),
+    .int_restart (u_loop.rd_on && u_loop.rd_moved)
 );
 
 bind rb_rec rb_rec_chk u_rec_chk (

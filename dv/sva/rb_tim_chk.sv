@@ -49,7 +49,10 @@ module rb_tim_chk #(
     input logic                hist_we,
     input logic [         4:0] hist_waddr,
     input logic                int_we,
-    input logic [         4:0] int_waddr
+    input logic [         4:0] int_waddr,
+    input logic [        33:0] int_wdata,
+    // on-time output whose seed toggle differs from the stored on-time output's
+    input logic                int_restart
 );
 
   logic [CHANNELS-1:0][15:0] posts;
@@ -151,6 +154,16 @@ module rb_tim_chk #(
       int_raddr, INT_SPAN
   ) == int_waddr)
   else $error("tim: integrator write without its read");
+
+  // the first on-time output after a seed's move writes the integrator as zero
+  a_int_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) int_we && $past(
+      int_restart, INT_SPAN - 1
+  ) |-> int_wdata == '0)
+  else $error("tim: integrator not restarted after a seed's move");
+
+  c_int_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) int_we && $past(int_restart, INT_SPAN - 1));
 
   initial begin
     assert (AAF_SPAN < SPACING && NCO_SPAN < SPACING && STEP_SPAN < SPACING && MF_SPAN < SPACING &&
