@@ -282,7 +282,8 @@ seed and one Newton step:
 **Interpolator.** The window is the four filter outputs x_(−1) = a[n−3], x_0 = a[n−2],
 x_1 = a[n−1] and x_2 = a[n], where a[n] caused the crossing, with 0 for samples before the
 enable. The cubic Lagrange polynomial through them is evaluated at x_0 + μ, so every
-interpolant is taken exactly one sample period before its crossing. Each rail is computed in quarter samples:
+interpolant is taken exactly one sample period before its crossing. Each rail is computed in
+quarter samples:
 
    d3 = x_2 − x_(−1) + 3·(x_0 − x_1), d1 = 6·x_1 − 2·x_(−1) − 3·x_0 − x_2
 
@@ -299,7 +300,8 @@ constant 2731/4096 stands for 2/3.
 both phases in one sequence, and m_k = ``rb_mf_coef(k)`` in s12.11 for k = 0 to 16 (m_16 is the
 centre tap), each rail is
 
-   y = round((Σ_{k=0..15} m_k·(z[k] + z[32−k]) + m_16·z[16]) / 2^11), clamped to −2047 to +2047
+   y = round((Σ_{k=0..15} m_k·(z[k] + z[32−k]) + m_16·z[16]) / 2^11), clamped to
+   −2047 to +2047
 
 The output is named after its centre z[16]. It carries the current interpolant's phase (the same
 as the centre's), the symbol counter minus 8 modulo 2^16 and the centre's seed toggle. The first
@@ -339,9 +341,9 @@ mailbox. The interpolant that takes the seed gets its μ from r as above, and th
    φ = r − (frac·2^−7 + half)
 
 which delays every later sampling instant by half a symbol when half is set and by frac/256
-symbols, so a negative frac brings them earlier. When this φ is 1 or more, which only a negative frac can cause, φ is set to 1 − 2^−32
-and the rest of the move is lost. The seed toggle flips, so the on-time interpolant after the
-take is the first to carry the new value.
+symbols, so a negative frac brings them earlier. When this φ is 1 or more, which only a
+negative frac can cause, φ is set to 1 − 2^−32 and the rest of the move is lost. The seed
+toggle flips, so the on-time interpolant after the take is the first to carry the new value.
 
 .. list-table:: Items leaving ``rb_tim``
    :header-rows: 1
@@ -349,15 +351,15 @@ take is the first to carry the new value.
    * - port
      - meaning
    * - ``tm_valid_o``
-     - one item per interpolant, 21 clocks after the ``rb_ing`` item that caused the crossing;
-       a channel's items alternate on-time and mid, starting on-time
+     - one item per interpolant, 21 clocks after the ``rb_ing`` item that caused the crossing.
+       A channel's items alternate on-time and mid, starting on-time.
    * - ``tm_ch_o``, ``tm_epoch_o``
      - lane-local channel and epoch of the item
    * - ``tm_phase_o``
      - 0 for on-time, 1 for mid
    * - ``tm_sym_o``
-     - symbol index of the centre interpolant, from 0 after the enable, modulo 2^16; the
-       on-time and mid outputs of one symbol carry the same index
+     - symbol index of the centre interpolant, from 0 after the enable, modulo 2^16. The
+       on-time and mid outputs of one symbol carry the same index.
    * - ``tm_tseq_o``
      - the centre interpolant's seed toggle
    * - ``tm_i_o``, ``tm_q_o``
