@@ -755,7 +755,9 @@ Timing loop
    integrator v, clamps v to ± (``CH_STEP`` shifted right by clamp), and sets the NCO step to
    ``CH_STEP`` + v + u shifted right by kp, kept within ±1/4 of ``CH_STEP``. A larger step brings
    the interpolants earlier. The clamp shift of 13 gives 122 ppm. The loop skips the one update
-   whose outputs straddle a timing seed's move. At the reset values the loop has a noise
+   whose outputs straddle a timing seed's move, and at the first on-time output after the move it
+   restarts v from 0, because the pull-in on the unique word can leave v near its clamp and a
+   long run of equal symbols gives the loop no error to remove it. At the reset values the loop has a noise
    bandwidth B_L·T of about 0.0025 and a damping of about 1.
 
 Carrier loop
