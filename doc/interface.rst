@@ -787,9 +787,26 @@ Lock
    after any of its payload symbols.
 
 SNR estimate
-   The detector's M2 and M4 (sums of abs(y)^2 and abs(y)^4 over the UW window at the declaration)
-   and those of the 32 header symbols give the moments over 96 symbols. With S = sqrt(2·M2^2 − M4)
-   and N = M2 − S, both per symbol, the estimate is 10·log10(S/N).
+   The estimate uses only symbols taken after the timing seed has moved the sampling phase. For
+   each burst the carrier unit sums abs(y)^2 and abs(y)^4 of the matched-filter outputs y that it
+   derotates, over the K symbols of a set, giving M2 and M4. From them S = sqrt(max(2·M2^2 − K·M4,
+   0)), N = M2 − S and E = 10·log10(S/N), with E = −10 dB where S is 0 and E = +20 dB where N is 0
+   or less. Two sets are used:
+
+   - The record's SNR field (bytes 52 to 53, Es/N0 in dB with 8 fraction bits) takes the header
+     symbols sent after the timing seed took effect and the first 96 payload symbols, so K is
+     between 96 and 128. The field is E limited to −10.00 dB (0xF600) and +20.00 dB (0x1400). A
+     noiseless burst reads 0x1400.
+   - The soft scale takes the header symbols sent after the timing seed took effect (K at most
+     32), because it must be ready before the first payload symbol. S is first raised to at least
+     M2/4 and N is taken as M2 − S, and the payload's soft values are the derotated real parts
+     multiplied by c = 4·sqrt(K·S)/N (4·sqrt(S)/N per symbol, kept to eight significant bits),
+     rounded and limited to ±7.
+
+   The field never differs by more than 0.125 dB from E limited to the same range and computed in
+   floating point from the same K values of y. The fixed-point errors (abs(y)^2 loses its four
+   lowest bits before it is squared for M4, and the logarithm, square root and final scaling use
+   tables of 256 segments) add up to less than 0.05 dB below 20 dB.
 
 Baselines
    The reference receiver low-pass filters each channel's samples ahead of the AGC, passing
