@@ -2,7 +2,8 @@
 module rb_car_chk #(
     parameter int CHANNELS = 32,
     parameter int SPACING  = 32,
-    parameter int HDR_LAST = 31
+    parameter int HDR_LAST = 31,
+    parameter int SET_PAYLOAD = 96
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -23,11 +24,17 @@ module rb_car_chk #(
     // carrier items
     input logic                out,
     input logic [         4:0] out_ch,
-    input logic [        12:0] out_pos
+    input logic [        12:0] out_pos,
+    input logic [        31:0] out_m2,
+    input logic [        47:0] out_m4,
+    input logic [         7:0] out_count
 );
 
   localparam logic [12:0] PosMax = '1;
   localparam logic [12:0] PosLastHeader = 13'(HDR_LAST);
+  localparam logic [12:0] PosLastSet = 13'(HDR_LAST + SET_PAYLOAD);
+  localparam longint PowerMax = 64'd1 << 23;
+  localparam longint FourthMax = 64'd1 << 38;
 
   logic [CHANNELS-1:0][15:0] posts;
   logic [CHANNELS-1:0][15:0] takes;
@@ -36,6 +43,8 @@ module rb_car_chk #(
   logic [CHANNELS-1:0] in_header;
   logic [CHANNELS-1:0] seen_out;
   logic [CHANNELS-1:0][12:0] last_pos;
+  logic [CHANNELS-1:0][7:0] header_count;
+  logic [CHANNELS-1:0] header_seen;
 
   // count posts and consumptions of each mailbox since the channel started
   always @(posedge clk or negedge rst_n) begin
@@ -63,6 +72,8 @@ module rb_car_chk #(
       in_header  <= '0;
       seen_out   <= '0;
       last_pos   <= '0;
+      header_count <= '0;
+      header_seen <= '0;
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
         if (item && item_ch == 5'(c)) begin
@@ -74,7 +85,12 @@ module rb_car_chk #(
         if (start[c]) begin
           in_header[c] <= 1'b0;
           seen_out[c]  <= 1'b0;
+          header_seen[c] <= 1'b0;
         end else begin
+          if (out && out_ch == 5'(c) && out_pos == PosLastHeader) begin
+            header_count[c] <= out_count;
+            header_seen[c]  <= 1'b1;
+          end
           if (burst && burst_ch == 5'(c)) in_header[c] <= 1'b1;
           else if (out && out_ch == 5'(c) && out_pos == PosLastHeader) in_header[c] <= 1'b0;
           if (out && out_ch == 5'(c)) begin
@@ -151,8 +167,51 @@ module rb_car_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out, mb_valid}))
   else $error("car: unknown output valid or mailbox flag");
 
+  // moments leave only at the end of the header and of the record's set
+  a_moments_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out && out_pos != PosLastHeader && out_pos != PosLastSet |->
+      out_count == '0 && out_m2 == '0 && out_m4 == '0)
+  else $error("car ch %0d: moments at position %0d", out_ch, out_pos);
+
+  a_count_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out && out_pos == PosLastHeader |-> 32'(out_count) <= HDR_LAST + 1)
+  else $error("car ch %0d: %0d header symbols in the moments", out_ch, out_count);
+
+  // the timing move takes effect within the header, so every payload symbol of the set counts
+  a_count_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out && out_pos == PosLastSet && header_seen[out_ch] |->
+      32'(out_count) == 32'(header_count[out_ch]) + SET_PAYLOAD)
+  else
+    $error(
+        "car ch %0d: %0d symbols in the record's set after %0d in the header",
+        out_ch,
+        out_count,
+        header_count[out_ch]
+    );
+
+  // the sums stay within what the widths were chosen for
+  a_moments_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out |-> 64'(out_m2) <= 64'(out_count) * PowerMax &&
+      64'(out_m4) <= 64'(out_count) * FourthMax)
+  else $error("car ch %0d: moments beyond their range", out_ch);
+
   c_burst :
   cover property (@(posedge clk) disable iff (!rst_n) burst);
+
+  c_header_all_seeded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    out && out_pos == PosLastHeader && 32'(out_count) == HDR_LAST + 1);
+
+  c_header_part_seeded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    out && out_pos == PosLastHeader && 32'(out_count) <= HDR_LAST);
+
+  c_set_end :
+  cover property (@(posedge clk) disable iff (!rst_n) out && out_pos == PosLastSet);
 
   c_header_end :
   cover property (@(posedge clk) disable iff (!rst_n) out && out_pos == PosLastHeader);

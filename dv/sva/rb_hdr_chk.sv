@@ -3,7 +3,8 @@ module rb_hdr_chk #(
     parameter int CHANNELS = 32,
     parameter int READY_BOUND = 64,
     parameter int LAUNCH_DELAY = 2,
-    parameter int BUF_STEPS = 1024
+    parameter int BUF_STEPS = 1024,
+    parameter int SPACING = 32
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -16,6 +17,11 @@ module rb_hdr_chk #(
     input logic                res_take,
     input logic [         4:0] res_take_ch,
     input logic                res_event,
+    // the record's SNR
+    input logic                rec_launch,
+    input logic                rec_post,
+    input logic [         4:0] rec_post_ch,
+    input logic                info_take,
     input logic                pay_event,
     input logic                decoder_valid,
     input logic                snr_valid,
@@ -46,10 +52,28 @@ module rb_hdr_chk #(
   // the first payload symbol may enter READY_BOUND clocks after the last header symbol
   localparam int ReadyClocks = READY_BOUND - LAUNCH_DELAY - 1;
 
+  // a channel's next symbol may follow SPACING clocks after the end of the record's set
+  localparam int RecordClocks = SPACING - LAUNCH_DELAY - 1;
+
   logic [CHANNELS-1:0][15:0] posts;
   logic [CHANNELS-1:0][15:0] takes;
   logic [CHANNELS-1:0] waiting;
   logic [CHANNELS-1:0][6:0] age;
+  logic [CHANNELS-1:0] rec_waiting;
+  logic [CHANNELS-1:0][6:0] rec_age;
+  logic [CHANNELS-1:0] waiting_before;
+  logic [CHANNELS-1:0] rec_waiting_before;
+
+  // the result RAMs are read one clock before an item uses them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_before <= '0;
+      rec_waiting_before <= '0;
+    end else begin
+      waiting_before <= waiting;
+      rec_waiting_before <= rec_waiting;
+    end
+  end
   logic [CHANNELS-1:0] placed;
   logic [CHANNELS-1:0][10:0] next_ptr;
   logic [CHANNELS-1:0][10:0] free;
@@ -80,6 +104,27 @@ module rb_hdr_chk #(
           end else if (waiting[c] && age[c] != '1) begin
             age[c] <= age[c] + 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // time each record SNR from the end of its set to its write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_waiting <= '0;
+      rec_age <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (start[c]) begin
+          rec_waiting[c] <= 1'b0;
+        end else if (rec_launch && launch_ch == 5'(c)) begin
+          rec_waiting[c] <= 1'b1;
+          rec_age[c] <= '0;
+        end else if (rec_post && rec_post_ch == 5'(c)) begin
+          rec_waiting[c] <= 1'b0;
+        end else if (rec_waiting[c] && rec_age[c] != '1) begin
+          rec_age[c] <= rec_age[c] + 1'b1;
         end
       end
     end
@@ -127,6 +172,12 @@ module rb_hdr_chk #(
             READY_BOUND
         );
 
+      // the record's SNR is written before the channel's next symbol can read it
+      a_rec_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rec_waiting[c] |-> 32'(rec_age[c]) < RecordClocks)
+      else $error("hdr ch %0d: record SNR not ready %0d clocks after its set", c, SPACING);
+
       // every result is taken once by the channel's next symbol
       a_res_once :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,8 +191,21 @@ module rb_hdr_chk #(
   else $error("hdr ch %0d: result without a header", res_post_ch);
 
   a_res_present :
-  assert property (@(posedge clk) disable iff (!rst_n) res_take |-> !waiting[res_take_ch])
+  assert property (@(posedge clk) disable iff (!rst_n) res_take |-> !waiting_before[res_take_ch])
   else $error("hdr ch %0d: payload symbol before its header result", res_take_ch);
+
+  a_rec_launched :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_post |-> rec_waiting[rec_post_ch])
+  else $error("hdr ch %0d: record SNR without its set", rec_post_ch);
+
+  a_rec_present :
+  assert property (@(posedge clk) disable iff (!rst_n) info_take |-> !rec_waiting_before[launch_ch])
+  else $error("hdr ch %0d: burst information before the record SNR", launch_ch);
+
+  // a header and a record's set never end in the same item
+  a_one_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) !(launch && rec_launch))
+  else $error("hdr ch %0d: header and record launches in one clock", launch_ch);
 
   // each header result arms the detector in the same clock
   a_res_arm :
@@ -211,6 +275,9 @@ module rb_hdr_chk #(
 
   c_res_take :
   cover property (@(posedge clk) disable iff (!rst_n) res_take);
+
+  c_info_take :
+  cover property (@(posedge clk) disable iff (!rst_n) info_take);
 
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) ab_valid);

@@ -23,8 +23,6 @@ module rb_car (
     input  wire        dt_cs_tseq_i,
     input  wire [15:0] dt_cs_freq_i,
     input  wire [15:0] dt_cs_phase_i,
-    input  wire [31:0] dt_cs_m2_i,
-    input  wire [47:0] dt_cs_m4_i,
     input  wire [63:0] dt_cs_time_i,
     input  wire [15:0] dt_cs_bseq_i,
     output wire        cr_valid_o,
@@ -35,6 +33,7 @@ module rb_car (
     output wire        cr_lock_o,
     output wire [31:0] cr_m2_o,
     output wire [47:0] cr_m4_o,
+    output wire [ 7:0] cr_count_o,
     output wire [63:0] cr_time_o,
     output wire [15:0] cr_freq_o,
     output wire [15:0] cr_bseq_o
@@ -61,20 +60,24 @@ module rb_car (
   localparam AVG_W = SQ_W + AVG_SHIFT + 2;
   localparam POWER_W = AVG_W - 1;
 
-  // header moments
+  // SNR moments over the header and the first payload symbols
   localparam RAW_SQ_W = 2 * RB_MF_W;
   localparam RAW_POWER_W = RAW_SQ_W + 1;
-  localparam P8_W = RAW_POWER_W - RB_M4_SHIFT;
-  localparam P8_SQ_W = 2 * P8_W;
-  localparam HM2_W = RAW_POWER_W + 5;
-  localparam HM4_W = P8_SQ_W + 5;
+  localparam MOMENT_SHIFT = 4;
+  localparam PM_W = RAW_POWER_W - 1 - MOMENT_SHIFT;
+  localparam PM_SQ_W = 2 * PM_W;
+  localparam SET_PAYLOAD = 96;
+  localparam HM2_W = RB_M2_W;
+  localparam HM4_W = RB_M4_W;
+  localparam COUNT_W = 8;
   localparam [RB_POS_W-1:0] HDR_LAST = RB_HDR_LEN - 1;
+  localparam [RB_POS_W-1:0] SET_LAST = RB_HDR_LEN + SET_PAYLOAD - 1;
   localparam [RB_POS_W-1:0] POS_MAX = {RB_POS_W{1'b1}};
 
   // context layouts
   localparam SEQ_W = 2 * RB_MF_W + FILL_W + 1 + RB_POS_W + 2;
-  localparam TRACK_W = ACC_W + AVG_W + POWER_W + HM2_W + HM4_W;
-  localparam INFO_W = RB_M2_W + RB_M4_W + RB_TIME_W + RB_FREQ_W + RB_BSEQ_W;
+  localparam TRACK_W = ACC_W + AVG_W + POWER_W + HM2_W + HM4_W + COUNT_W;
+  localparam INFO_W = RB_TIME_W + RB_FREQ_W + RB_BSEQ_W;
 
   genvar c;
 
@@ -239,7 +242,7 @@ module rb_car (
       .ram_wdata_i(phase_wdata)
   );
 
-  // frequency, lock averages and header moments, read in c6 and written in c8
+  // frequency, lock averages and SNR moments, read in c6 and written in c8
   rb_ram_1r1w #(
       .DEPTH(RB_LANE_CH),
       .WIDTH(TRACK_W)
@@ -265,7 +268,7 @@ module rb_car (
       .ram_rdata_o(info_rdata),
       .ram_we_i   (mb_post),
       .ram_waddr_i(dt_cs_ch_i),
-      .ram_wdata_i({dt_cs_m2_i, dt_cs_m4_i, dt_cs_time_i, dt_cs_freq_i, dt_cs_bseq_i})
+      .ram_wdata_i({dt_cs_time_i, dt_cs_freq_i, dt_cs_bseq_i})
   );
 
   // stage c1: sequence, seed start and sample choice
@@ -359,8 +362,9 @@ module rb_car (
   assign {line_tseq_c1, line_on_i_c1, line_on_q_c1, line_mid_i_c1, line_mid_q_c1} = line_rdata;
 
   // Symbols sent before the timing seed took effect carry the old tseq and take
-  // the phase that the detector chose.
-  wire use_mid_c1 = (line_tseq_c1 != next_tseq_c1) && next_half_c1;
+  // the phase that the detector chose. Only the later ones feed the moments.
+  wire seeded_c1 = line_tseq_c1 == next_tseq_c1;
+  wire use_mid_c1 = !seeded_c1 && next_half_c1;
 
   // clamp the seeded frequency
   wire [RB_FREQ_W-1:0] clamp_c1 = rg_car_loop_i[RB_CAR_CLAMP_LSB+RB_FREQ_W-1] ?
@@ -382,6 +386,7 @@ module rb_car (
   reg start_c2;
   reg [ACC_W-1:0] theta_c2;
   reg [ACC_W-1:0] seed_freq_c2;
+  reg seeded_c2;
   reg signed [RB_MF_W-1:0] i_c2;
   reg signed [RB_MF_W-1:0] q_c2;
 
@@ -401,6 +406,7 @@ module rb_car (
     start_c2     <= start_c1;
     theta_c2     <= start_c1 ? {seed_phase_c1, {(ACC_W - RB_PHASE_W) {1'b0}}} : phase_rdata;
     seed_freq_c2 <= {seed_clamped_c1[RB_FREQ_W-1:0], {(ACC_W - RB_FREQ_W) {1'b0}}};
+    seeded_c2    <= seeded_c1;
     i_c2         <= use_mid_c1 ? line_mid_i_c1 : line_on_i_c1;
     q_c2         <= use_mid_c1 ? line_mid_q_c1 : line_on_q_c1;
   end
@@ -421,29 +427,33 @@ module rb_car (
   reg [RAW_SQ_W-1:0] i_sq_c3;
   reg [RAW_SQ_W-1:0] q_sq_c3;
   reg [RAW_POWER_W-1:0] power_c4;
-  reg [P8_SQ_W-1:0] power_sq_c5;
+  reg [PM_SQ_W-1:0] power_sq_c5;
   reg [RAW_POWER_W-1:0] power_c5;
 
-  // square the raw sample for the moments
+  // Square the raw sample for the moments. Its power is at most 2^23, so the top
+  // bit of the sum is always clear and is left out of the fourth power.
   always @(posedge clk) begin
     i_sq_c3     <= i_c2 * i_c2;
     q_sq_c3     <= q_c2 * q_c2;
     power_c4    <= {1'b0, i_sq_c3} + {1'b0, q_sq_c3};
-    power_sq_c5 <= power_c4[RAW_POWER_W-1:RB_M4_SHIFT] * power_c4[RAW_POWER_W-1:RB_M4_SHIFT];
+    power_sq_c5 <= power_c4[RAW_POWER_W-2:MOMENT_SHIFT] * power_c4[RAW_POWER_W-2:MOMENT_SHIFT];
     power_c5    <= power_c4;
   end
 
+  wire unused_power = &{1'b0, power_c4[RAW_POWER_W-1], power_c4[MOMENT_SHIFT-1:0]};
+
   // carry the item to the loop update
-  reg     [            3:0] run_pipe;
-  reg     [   RB_LCH_W-1:0] ch_pipe     [3:6];
-  reg     [ RB_EPOCH_W-1:0] epoch_pipe  [3:6];
-  reg     [   RB_POS_W-1:0] pos_pipe    [3:6];
-  reg     [            6:3] start_pipe;
-  reg     [      ACC_W-1:0] theta_pipe  [3:6];
-  reg     [      ACC_W-1:0] freq_pipe   [3:6];
-  reg     [RAW_POWER_W-1:0] power_c6;
-  reg     [    P8_SQ_W-1:0] power_sq_c6;
-  integer                   k;
+  reg [3:0] run_pipe;
+  reg [RB_LCH_W-1:0] ch_pipe[3:6];
+  reg [RB_EPOCH_W-1:0] epoch_pipe[3:6];
+  reg [RB_POS_W-1:0] pos_pipe[3:6];
+  reg [6:3] start_pipe;
+  reg [6:3] seeded_pipe;
+  reg [ACC_W-1:0] theta_pipe[3:6];
+  reg [ACC_W-1:0] freq_pipe[3:6];
+  reg [RAW_POWER_W-1:0] power_c6;
+  reg [PM_SQ_W-1:0] power_sq_c6;
+  integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,6 +468,7 @@ module rb_car (
     epoch_pipe[3] <= epoch_c2;
     pos_pipe[3]   <= pos_c2;
     start_pipe[3] <= start_c2;
+    seeded_pipe[3] <= seeded_c2;
     theta_pipe[3] <= theta_c2;
     freq_pipe[3]  <= seed_freq_c2;
     for (k = 4; k <= 6; k = k + 1) begin
@@ -465,6 +476,7 @@ module rb_car (
       epoch_pipe[k] <= epoch_pipe[k-1];
       pos_pipe[k]   <= pos_pipe[k-1];
       start_pipe[k] <= start_pipe[k-1];
+      seeded_pipe[k] <= seeded_pipe[k-1];
       theta_pipe[k] <= theta_pipe[k-1];
       freq_pipe[k]  <= freq_pipe[k-1];
     end
@@ -497,6 +509,7 @@ module rb_car (
   reg [RB_EPOCH_W-1:0] epoch_c7;
   reg [RB_POS_W-1:0] pos_c7;
   reg start_c7;
+  reg seeded_c7;
   reg [ACC_W-1:0] theta_c7;
   reg [ACC_W-1:0] seed_freq_c7;
   reg signed [ACC_W-1:0] prop_c7;
@@ -504,7 +517,7 @@ module rb_car (
   reg [SQ_W-1:0] i_sq_c7;
   reg [SQ_W-1:0] q_sq_c7;
   reg [RAW_POWER_W-1:0] power_c7;
-  reg [P8_SQ_W-1:0] power_sq_c7;
+  reg [PM_SQ_W-1:0] power_sq_c7;
   reg [RB_MF_W-1:0] soft_c7;
 
   // saturate the real part to the soft value width
@@ -524,6 +537,7 @@ module rb_car (
     epoch_c7     <= epoch_pipe[6];
     pos_c7       <= pos_pipe[6];
     start_c7     <= start_pipe[6];
+    seeded_c7    <= seeded_pipe[6];
     theta_c7     <= theta_pipe[6];
     seed_freq_c7 <= freq_pipe[6];
     prop_c7      <= error_wide_c6 >>> kp_c6;
@@ -542,9 +556,10 @@ module rb_car (
   wire [POWER_W-1:0] track_power_c7;
   wire [  HM2_W-1:0] track_m2_c7;
   wire [  HM4_W-1:0] track_m4_c7;
+  wire [COUNT_W-1:0] track_count_c7;
 
   // start a burst from the seed
-  assign {track_freq_c7, track_real_c7, track_power_c7, track_m2_c7, track_m4_c7} =
+  assign {track_freq_c7, track_real_c7, track_power_c7, track_m2_c7, track_m4_c7, track_count_c7} =
       start_c7 ? {seed_freq_c7, {(TRACK_W - ACC_W) {1'b0}}} : track_rdata;
 
   // second-order loop with a clamped integrator
@@ -569,12 +584,13 @@ module rb_car (
   wire [POWER_W-1:0] next_power_c7 = track_power_c7 - (track_power_c7 >> AVG_SHIFT) +
       i_sq_wide_c7[POWER_W-1:0] + q_sq_wide_c7[POWER_W-1:0];
 
-  // header moments
-  wire in_header_c7 = pos_c7 <= HDR_LAST;
-  wire [HM2_W-1:0] next_m2_c7 = in_header_c7 ?
+  // moments of the seeded symbols up to the set's last position
+  wire in_set_c7 = seeded_c7 && (pos_c7 <= SET_LAST);
+  wire [HM2_W-1:0] next_m2_c7 = in_set_c7 ?
       track_m2_c7 + {{(HM2_W - RAW_POWER_W) {1'b0}}, power_c7} : track_m2_c7;
-  wire [HM4_W-1:0] next_m4_c7 = in_header_c7 ?
-      track_m4_c7 + {{(HM4_W - P8_SQ_W) {1'b0}}, power_sq_c7} : track_m4_c7;
+  wire [HM4_W-1:0] next_m4_c7 = in_set_c7 ?
+      track_m4_c7 + {{(HM4_W - PM_SQ_W) {1'b0}}, power_sq_c7} : track_m4_c7;
+  wire [COUNT_W-1:0] next_count_c7 = in_set_c7 ? track_count_c7 + 1'b1 : track_count_c7;
 
   reg run_c8;
   reg [RB_EPOCH_W-1:0] epoch_c8;
@@ -585,6 +601,7 @@ module rb_car (
   reg [POWER_W-1:0] power_c8;
   reg [HM2_W-1:0] m2_c8;
   reg [HM4_W-1:0] m4_c8;
+  reg [COUNT_W-1:0] count_c8;
   reg [RB_MF_W-1:0] soft_c8;
 
   always @(posedge clk or negedge rst_n) begin
@@ -605,6 +622,7 @@ module rb_car (
     power_c8 <= next_power_c7;
     m2_c8    <= next_m2_c7;
     m4_c8    <= next_m4_c7;
+    count_c8 <= next_count_c7;
     soft_c8  <= soft_c7;
   end
 
@@ -613,7 +631,7 @@ module rb_car (
   assign phase_we = run_c8;
   assign phase_wdata = theta_c8;
   assign track_we = run_c8;
-  assign track_wdata = {freq_c8, real_c8, power_c8, m2_c8, m4_c8};
+  assign track_wdata = {freq_c8, real_c8, power_c8, m2_c8, m4_c8, count_c8};
   assign info_re = run_c8 && (pos_c8 == HDR_LAST);
 
   wire lock_c11;
@@ -635,6 +653,7 @@ module rb_car (
   reg [  RB_POS_W-1:0] pos_c9;
   reg [     HM2_W-1:0] m2_c9;
   reg [     HM4_W-1:0] m4_c9;
+  reg [   COUNT_W-1:0] count_c9;
   reg [   RB_MF_W-1:0] soft_c9;
 
   always @(posedge clk or negedge rst_n) begin
@@ -651,16 +670,15 @@ module rb_car (
     pos_c9   <= pos_c8;
     m2_c9    <= m2_c8;
     m4_c9    <= m4_c8;
+    count_c9 <= count_c8;
     soft_c9  <= soft_c8;
   end
 
-  wire [  RB_M2_W-1:0] info_m2_c9;
-  wire [  RB_M4_W-1:0] info_m4_c9;
   wire [RB_TIME_W-1:0] info_time_c9;
   wire [RB_FREQ_W-1:0] info_freq_c9;
   wire [RB_BSEQ_W-1:0] info_bseq_c9;
 
-  assign {info_m2_c9, info_m4_c9, info_time_c9, info_freq_c9, info_bseq_c9} = info_rdata;
+  assign {info_time_c9, info_freq_c9, info_bseq_c9} = info_rdata;
 
   reg                  run_c10;
   reg [  RB_LCH_W-1:0] ch_c10;
@@ -668,13 +686,15 @@ module rb_car (
   reg [  RB_POS_W-1:0] pos_c10;
   reg [   RB_MF_W-1:0] soft_c10;
   reg                  last_c10;
+  reg                  moments_c10;
   reg [   RB_M2_W-1:0] m2_c10;
   reg [   RB_M4_W-1:0] m4_c10;
+  reg [   COUNT_W-1:0] count_c10;
   reg [ RB_TIME_W-1:0] time_c10;
   reg [ RB_FREQ_W-1:0] freq_c10;
   reg [ RB_BSEQ_W-1:0] bseq_c10;
 
-  // add the header moments to the UW moments
+  // mark the ends of the two moment sets
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_c10 <= 1'b0;
@@ -689,8 +709,10 @@ module rb_car (
     pos_c10   <= pos_c9;
     soft_c10  <= soft_c9;
     last_c10  <= pos_c9 == HDR_LAST;
-    m2_c10    <= info_m2_c9 + {{(RB_M2_W - HM2_W) {1'b0}}, m2_c9};
-    m4_c10    <= info_m4_c9 + {{(RB_M4_W - HM4_W) {1'b0}}, m4_c9};
+    moments_c10 <= (pos_c9 == HDR_LAST) || (pos_c9 == SET_LAST);
+    m2_c10    <= m2_c9;
+    m4_c10    <= m4_c9;
+    count_c10 <= count_c9;
     time_c10  <= info_time_c9;
     freq_c10  <= info_freq_c9;
     bseq_c10  <= info_bseq_c9;
@@ -705,6 +727,7 @@ module rb_car (
   reg [   RB_MF_W-1:0] soft_c11;
   reg [   RB_M2_W-1:0] m2_c11;
   reg [   RB_M4_W-1:0] m4_c11;
+  reg [   COUNT_W-1:0] count_c11;
   reg [ RB_TIME_W-1:0] time_c11;
   reg [ RB_FREQ_W-1:0] freq_c11;
   reg [ RB_BSEQ_W-1:0] bseq_c11;
@@ -717,14 +740,15 @@ module rb_car (
     end
   end
 
-  // give the burst information with the last header symbol only
+  // give the moments at the end of each set, the rest with the last header symbol
   always @(posedge clk) begin
     ch_c11    <= ch_c10;
     epoch_c11 <= epoch_c10;
     pos_c11   <= pos_c10;
     soft_c11  <= soft_c10;
-    m2_c11    <= last_c10 ? m2_c10 : {RB_M2_W{1'b0}};
-    m4_c11    <= last_c10 ? m4_c10 : {RB_M4_W{1'b0}};
+    m2_c11    <= moments_c10 ? m2_c10 : {RB_M2_W{1'b0}};
+    m4_c11    <= moments_c10 ? m4_c10 : {RB_M4_W{1'b0}};
+    count_c11 <= moments_c10 ? count_c10 : {COUNT_W{1'b0}};
     time_c11  <= last_c10 ? time_c10 : {RB_TIME_W{1'b0}};
     freq_c11  <= last_c10 ? freq_c10 : {RB_FREQ_W{1'b0}};
     bseq_c11  <= last_c10 ? bseq_c10 : {RB_BSEQ_W{1'b0}};
@@ -738,6 +762,7 @@ module rb_car (
   assign cr_lock_o  = lock_c11;
   assign cr_m2_o    = m2_c11;
   assign cr_m4_o    = m4_c11;
+  assign cr_count_o = count_c11;
   assign cr_time_o  = time_c11;
   assign cr_freq_o  = freq_c11;
   assign cr_bseq_o  = bseq_c11;

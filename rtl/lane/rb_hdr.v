@@ -18,6 +18,7 @@ module rb_hdr #(
     input  wire        cr_lock_i,
     input  wire [31:0] cr_m2_i,
     input  wire [47:0] cr_m4_i,
+    input  wire [ 7:0] cr_count_i,
     input  wire [63:0] cr_time_i,
     input  wire [15:0] cr_freq_i,
     input  wire [15:0] cr_bseq_i,
@@ -100,7 +101,10 @@ module rb_hdr #(
   localparam MANT_W = 8;
   localparam SHIFT_W = 6;
   localparam INDEX_W = 5;
-  localparam RES_W = 1 + 2 + RB_MSG_IDX_W + 1 + RB_TAG_W + MANT_W + SHIFT_W + RB_SNR_W + RB_POS_W;
+  localparam COUNT_W = 8;
+  localparam RES_W = 1 + 2 + RB_MSG_IDX_W + 1 + RB_TAG_W + MANT_W + SHIFT_W + RB_POS_W;
+  localparam [RB_POS_W-1:0] POS_SET_LAST = RB_HDR_LEN + 96 - 1;
+  localparam [RB_POS_W-1:0] POS_INFO = POS_SET_LAST + 1;
   localparam ITEM_TAG_W = RB_LCH_W + RB_EPOCH_W;
   localparam RESULT_LATENCY = 19;
   localparam EVENT_STAGE = RESULT_LATENCY + 1;
@@ -137,6 +141,7 @@ module rb_hdr #(
   reg                  lock_h0;
   reg [   RB_M2_W-1:0] m2_h0;
   reg [   RB_M4_W-1:0] m4_h0;
+  reg [   COUNT_W-1:0] count_h0;
   reg [ RB_TIME_W-1:0] time_h0;
   reg [ RB_FREQ_W-1:0] freq_h0;
   reg [ RB_BSEQ_W-1:0] bseq_h0;
@@ -158,6 +163,7 @@ module rb_hdr #(
     lock_h0  <= cr_lock_i;
     m2_h0    <= cr_m2_i;
     m4_h0    <= cr_m4_i;
+    count_h0 <= cr_count_i;
     time_h0  <= cr_time_i;
     freq_h0  <= cr_freq_i;
     bseq_h0  <= cr_bseq_i;
@@ -242,6 +248,10 @@ module rb_hdr #(
   reg  [RB_LCH_W-1:0] res_waddr;
   reg  [   RES_W-1:0] res_wdata;
   wire [   RES_W-1:0] res_rdata;
+  reg                 snr_we;
+  reg  [RB_LCH_W-1:0] snr_waddr;
+  reg  [RB_SNR_W-1:0] snr_wdata;
+  wire [RB_SNR_W-1:0] snr_rdata;
 
   // burst state, read in h0 and written in h2
   rb_ram_1r1w #(
@@ -286,6 +296,21 @@ module rb_hdr #(
       .ram_wdata_i(res_wdata)
   );
 
+  // The record's SNR is written at most EVENT_STAGE + 1 clocks after the last
+  // symbol of its set, before the channel's next symbol can read it.
+  rb_ram_1r1w #(
+      .DEPTH(RB_LANE_CH),
+      .WIDTH(RB_SNR_W)
+  ) u_snr_ram (
+      .clk        (clk),
+      .ram_re_i   (valid_h0),
+      .ram_raddr_i(ch_h0),
+      .ram_rdata_o(snr_rdata),
+      .ram_we_i   (snr_we),
+      .ram_waddr_i(snr_waddr),
+      .ram_wdata_i(snr_wdata)
+  );
+
   // stage h1: burst sequence
 
   reg                  live_h1;
@@ -295,6 +320,7 @@ module rb_hdr #(
   reg                  lock_h1;
   reg [   RB_M2_W-1:0] m2_h1;
   reg [   RB_M4_W-1:0] m4_h1;
+  reg [   COUNT_W-1:0] count_h1;
   reg [ RB_TIME_W-1:0] time_h1;
   reg [ RB_FREQ_W-1:0] freq_h1;
   reg [ RB_BSEQ_W-1:0] bseq_h1;
@@ -317,6 +343,7 @@ module rb_hdr #(
     lock_h1   <= lock_h0;
     m2_h1     <= m2_h0;
     m4_h1     <= m4_h0;
+    count_h1  <= count_h0;
     time_h1   <= time_h0;
     freq_h1   <= freq_h0;
     bseq_h1   <= bseq_h0;
@@ -344,11 +371,10 @@ module rb_hdr #(
   wire [    RB_TAG_W-1:0] res_tag_h1;
   wire [      MANT_W-1:0] res_mant_h1;
   wire [     SHIFT_W-1:0] res_shift_h1;
-  wire [    RB_SNR_W-1:0] res_snr_h1;
   wire [    RB_POS_W-1:0] res_len_h1;
 
   assign {res_ok_h1, res_rate_h1, res_count_h1, res_spare_h1, res_tag_h1, res_mant_h1,
-          res_shift_h1, res_snr_h1, res_len_h1} = res_rdata;
+          res_shift_h1, res_len_h1} = res_rdata;
 
   wire [RB_TIME_W-1:0] row_time_h1;
   wire [RB_FREQ_W-1:0] row_freq_h1;
@@ -366,6 +392,8 @@ module rb_hdr #(
   wire launch_h1 = commit_live_h1 && header_h1 && pos_last_h1;
   wire begin_h1 = (state_h1 == ST_WAIT) && pos_first_h1 && res_ok_h1;
   wire payload_h1 = begin_h1 || ((state_h1 == ST_PAYLOAD) && !pos_zero_h1);
+  wire record_h1 = commit_live_h1 && (state_h1 == ST_PAYLOAD) && (pos_h1 == POS_SET_LAST);
+  wire info_h1 = commit_live_h1 && (state_h1 == ST_PAYLOAD) && (pos_h1 == POS_INFO);
   wire drop_old_h1 = res_ok_h1 &&
       (((state_h1 == ST_WAIT) && !pos_first_h1) || ((state_h1 == ST_PAYLOAD) && pos_zero_h1));
 
@@ -465,6 +493,7 @@ module rb_hdr #(
 
   // header decoder, SNR and payload length, shared by the lane
   wire                    res_valid;
+  wire                    res_record;
   wire [  ITEM_TAG_W-1:0] res_tag;
   wire [             1:0] result_rate;
   wire [RB_MSG_IDX_W-1:0] result_count;
@@ -481,15 +510,18 @@ module rb_hdr #(
       .clk         (clk),
       .rst_n       (rst_n),
       .rs_valid_i  (launch_h1),
+      .rs_record_i (record_h1),
       .rs_tag_i    ({ch_h1, epoch_h1}),
       .rs_values_i ({soft_h1, row_values_h1}),
       .rs_energy_i (energy_h1 + square_wide_h1),
       .rs_m2_i     (m2_h1),
       .rs_m4_i     (m4_h1),
+      .rs_count_i  (count_h1),
       .rs_thr_i    (rg_hdr_thr_i),
       .rs_punct23_i(rg_punct23_i),
       .rs_punct34_i(rg_punct34_i),
       .rs_valid_o  (res_valid),
+      .rs_record_o (res_record),
       .rs_tag_o    (res_tag),
       .rs_rate_o   (result_rate),
       .rs_count_o  (result_count),
@@ -506,6 +538,8 @@ module rb_hdr #(
 
   assign result_ch = res_tag[ITEM_TAG_W-1:RB_EPOCH_W];
   assign result_commit = res_valid && alive(rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch);
+
+  wire record_commit = res_record && alive(rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch);
   assign result_ok = result_pass && (result_rate != RB_RATE_RSVD);
 
   // write the result for the first payload symbol
@@ -527,9 +561,22 @@ module rb_hdr #(
       tags_q[result_ch],
       snr_mant,
       snr_shift,
-      snr_value,
       payload_len
     };
+  end
+
+  // write the record's SNR for the burst information
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_we <= 1'b0;
+    end else begin
+      snr_we <= record_commit;
+    end
+  end
+
+  always @(posedge clk) begin
+    snr_waddr <= result_ch;
+    snr_wdata <= snr_value;
   end
 
   // stage h2: quantize, fill the word and write back
@@ -591,7 +638,7 @@ module rb_hdr #(
       abort_h2     <= overflow_h1 || (commit_live_h1 && drop_old_h1);
       overflow_h2  <= overflow_h1;
       lock_loss_h2 <= lock_loss_h1;
-      info_h2      <= commit_live_h1 && begin_h1;
+      info_h2      <= info_h1;
     end
   end
 
@@ -612,11 +659,11 @@ module rb_hdr #(
     wptr_h2       <= wptr_q[ch_h1];
     final_h2      <= last_h1;
     tag_h2        <= res_tag_h1;
-    lock_h2       <= lock_h1;
+    lock_h2       <= cur_lock_h1;
     time_h2       <= row_time_h1;
     freq_h2       <= row_freq_h1;
     bseq_h2       <= row_bseq_h1;
-    snr_h2        <= res_snr_h1;
+    snr_h2        <= snr_rdata;
     spare_h2      <= res_spare_h1;
     rate_h2       <= res_rate_h1;
     count_h2      <= res_count_h1;

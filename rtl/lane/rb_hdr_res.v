@@ -5,15 +5,18 @@ module rb_hdr_res #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             rs_valid_i,
+    input  wire             rs_record_i,
     input  wire [TAG_W-1:0] rs_tag_i,
     input  wire [    383:0] rs_values_i,
     input  wire [     27:0] rs_energy_i,
     input  wire [     31:0] rs_m2_i,
     input  wire [     47:0] rs_m4_i,
+    input  wire [      7:0] rs_count_i,
     input  wire [      7:0] rs_thr_i,
     input  wire [     19:0] rs_punct23_i,
     input  wire [     19:0] rs_punct34_i,
     output wire             rs_valid_o,
+    output wire             rs_record_o,
     output wire [TAG_W-1:0] rs_tag_o,
     output wire [      1:0] rs_rate_o,
     output wire [      2:0] rs_count_o,
@@ -62,7 +65,9 @@ module rb_hdr_res #(
       .fh_pass_o    (fht_pass)
   );
 
-  // SNR and soft scale
+  // SNR and soft scale, launched by a header or by the end of the record's set
+  wire                snr_out;
+  wire                snr_record;
   wire                snr_valid;
   wire [   TAG_W-1:0] snr_tag;
   wire [RB_SNR_W-1:0] snr_value;
@@ -72,18 +77,23 @@ module rb_hdr_res #(
   rb_hdr_snr #(
       .TAG_W(TAG_W)
   ) u_snr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .sn_valid_i(rs_valid_i),
-      .sn_tag_i  (rs_tag_i),
-      .sn_m2_i   (rs_m2_i),
-      .sn_m4_i   (rs_m4_i),
-      .sn_valid_o(snr_valid),
-      .sn_tag_o  (snr_tag),
-      .sn_snr_o  (snr_value),
-      .sn_mant_o (snr_mant),
-      .sn_shift_o(snr_shift)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sn_valid_i (rs_valid_i || rs_record_i),
+      .sn_record_i(rs_record_i),
+      .sn_tag_i   (rs_tag_i),
+      .sn_m2_i    (rs_m2_i),
+      .sn_m4_i    (rs_m4_i),
+      .sn_count_i (rs_count_i),
+      .sn_valid_o (snr_out),
+      .sn_record_o(snr_record),
+      .sn_tag_o   (snr_tag),
+      .sn_snr_o   (snr_value),
+      .sn_mant_o  (snr_mant),
+      .sn_shift_o (snr_shift)
   );
+
+  assign snr_valid = snr_out && !snr_record;
 
   // hold the decoded fields until the payload length and SNR are ready
   reg [DECISION_W-1:0] decision_pipe[1:DECISION_DEPTH];
@@ -124,14 +134,15 @@ module rb_hdr_res #(
   wire decision_valid = decision_valid_pipe[DECISION_DEPTH];
 
   assign rs_valid_o = snr_valid && decision_valid;
-  assign rs_tag_o   = snr_tag;
-  assign rs_rate_o  = decision[DECISION_RATE_LSB+:2];
+  assign rs_record_o = snr_out && snr_record;
+  assign rs_tag_o = snr_tag;
+  assign rs_rate_o = decision[DECISION_RATE_LSB+:2];
   assign rs_count_o = decision[DECISION_COUNT_LSB+:RB_MSG_IDX_W];
   assign rs_spare_o = decision[DECISION_SPARE];
-  assign rs_pass_o  = decision[DECISION_PASS];
-  assign rs_snr_o   = snr_value;
-  assign rs_mant_o  = snr_mant;
+  assign rs_pass_o = decision[DECISION_PASS];
+  assign rs_snr_o = snr_value;
+  assign rs_mant_o = snr_mant;
   assign rs_shift_o = snr_shift;
-  assign rs_len_o   = payload_len;
+  assign rs_len_o = payload_len;
 
 endmodule
