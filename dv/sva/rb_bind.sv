@@ -70,7 +70,10 @@ bind rb_car rb_car_chk u_car_chk (
     .burst_ch  (ch_c1),
     .out       (cr_valid_o),
     .out_ch    (cr_ch_o),
-    .out_pos   (cr_pos_o)
+    .out_pos   (cr_pos_o),
+    .out_m2    (cr_m2_o),
+    .out_m4    (cr_m4_o),
+    .out_count (cr_count_o)
 );
 
 bind rb_hdr rb_hdr_chk u_hdr_chk (
@@ -84,6 +87,10 @@ bind rb_hdr rb_hdr_chk u_hdr_chk (
     .res_take     (commit_live_h1 && (state_h1 == ST_WAIT)),
     .res_take_ch  (ch_h1),
     .res_event    (result_commit),
+    .rec_launch   (record_h1),
+    .rec_post     (snr_we),
+    .rec_post_ch  (snr_waddr),
+    .info_take    (info_h1),
     .pay_event    (event_live),
     .decoder_valid(u_res.decision_valid),
     .snr_valid    (u_res.snr_valid),
