@@ -117,6 +117,7 @@ module rb_lane #(
   wire                   cr_lock;
   wire [   RB_M2_W-1:0] cr_m2;
   wire [   RB_M4_W-1:0] cr_m4;
+  wire [           7:0] cr_count;
   wire [ RB_TIME_W-1:0] cr_time;
   wire [ RB_FREQ_W-1:0] cr_freq;
   wire [ RB_BSEQ_W-1:0] cr_bseq;
@@ -231,6 +232,10 @@ module rb_lane #(
       .dt_st_inc_o     (ln_st_inc_o[0+:RB_ST_INC_W])
   );
 
+  // The carrier takes its SNR moments from symbols at the seeded timing phase, so
+  // the detector's window moments are not used.
+  wire unused_det_moments = &{1'b0, dt_cs_m2, dt_cs_m4};
+
   // carrier loop
   rb_car u_car (
       .clk            (clk),
@@ -256,8 +261,6 @@ module rb_lane #(
       .dt_cs_tseq_i   (dt_cs_tseq),
       .dt_cs_freq_i   (dt_cs_freq),
       .dt_cs_phase_i  (dt_cs_phase),
-      .dt_cs_m2_i     (dt_cs_m2),
-      .dt_cs_m4_i     (dt_cs_m4),
       .dt_cs_time_i   (dt_cs_time),
       .dt_cs_bseq_i   (dt_cs_bseq),
       .cr_valid_o     (cr_valid),
@@ -268,6 +271,7 @@ module rb_lane #(
       .cr_lock_o      (cr_lock),
       .cr_m2_o        (cr_m2),
       .cr_m4_o        (cr_m4),
+      .cr_count_o     (cr_count),
       .cr_time_o      (cr_time),
       .cr_freq_o      (cr_freq),
       .cr_bseq_o      (cr_bseq)
@@ -293,6 +297,7 @@ module rb_lane #(
       .cr_lock_i      (cr_lock),
       .cr_m2_i        (cr_m2),
       .cr_m4_i        (cr_m4),
+      .cr_count_i     (cr_count),
       .cr_time_i      (cr_time),
       .cr_freq_i      (cr_freq),
       .cr_bseq_i      (cr_bseq),
