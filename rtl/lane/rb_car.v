@@ -56,7 +56,7 @@ module rb_car (
   localparam ROT_W = RB_MF_W + 1;
   localparam ERR_SHIFT = 16;
   localparam SQ_W = 2 * ROT_W;
-  localparam AVG_SHIFT = 5;
+  localparam AVG_SHIFT = 6;
   localparam AVG_W = SQ_W + AVG_SHIFT + 2;
   localparam POWER_W = AVG_W - 1;
 
