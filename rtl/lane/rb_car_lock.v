@@ -14,9 +14,9 @@ module rb_car_lock #(
   localparam HALF_W = (POWER_W + 1) / 2;
   localparam PRODUCT_W = THR_W + POWER_W;
 
-  reg [THR_W+HALF_W-1:0] high_s1;
-  reg [THR_W+HALF_W-1:0] low_s1;
-  reg [       AVG_W-1:0] real_s1;
+  reg [THR_W+POWER_W-HALF_W-1:0] high_s1;
+  reg [        THR_W+HALF_W-1:0] low_s1;
+  reg [               AVG_W-1:0] real_s1;
 
   // split the threshold product
   always @(posedge clk) begin
