@@ -91,7 +91,7 @@ module rb_hdr #(
   localparam MASK_W = RB_PUNCT_MASK_W;
   localparam SLOT_W = 3;
   localparam WORD_PTR_W = RB_BUF_PTR_W - 2;
-  localparam CTX_W = STATE_W + ENERGY_W + STEP_W + 1 + PHASE_W + RB_BUF_WORD_W + RB_POS_W + 1;
+  localparam CTX_W = STATE_W + ENERGY_W + STEP_W + 1 + PHASE_W + RB_BUF_WORD_W + RB_POS_W + 2;
   localparam [RB_POS_W-1:0] POS_LAST_HDR = RB_HDR_LEN - 1;
   localparam [RB_POS_W-1:0] POS_FIRST_PAY = RB_HDR_LEN;
   localparam [RB_BUF_PTR_W-1:0] BUF_LIMIT = RB_BUF_STEPS;
@@ -360,8 +360,9 @@ module rb_hdr #(
   wire [RB_BUF_WORD_W-1:0] word_h1;
   wire [     RB_POS_W-1:0] left_h1;
   wire                     start_lock_h1;
+  wire                     lost_h1;
 
-  assign {state_h1, energy_h1, step_h1, bit_h1, phase_h1, word_h1, left_h1, start_lock_h1} =
+  assign {state_h1, energy_h1, step_h1, bit_h1, phase_h1, word_h1, left_h1, start_lock_h1, lost_h1} =
       first_h1 ? {ST_IDLE, {(CTX_W - STATE_W) {1'b0}}} : ctx_rdata;
 
   wire                    res_ok_h1;
@@ -412,6 +413,7 @@ module rb_hdr #(
   wire [RB_BUF_WORD_W-1:0] cur_word_h1 = begin_h1 ? {RB_BUF_WORD_W{1'b0}} : word_h1;
   wire [RB_POS_W-1:0] cur_left_h1 = begin_h1 ? res_len_h1 : left_h1;
   wire cur_lock_h1 = begin_h1 ? lock_h1 : start_lock_h1;
+  wire cur_lost_h1 = (!begin_h1 && lost_h1) || !lock_h1;
 
   wire [STEP_W-1:0] next_step_h1;
   wire next_bit_h1;
@@ -445,7 +447,7 @@ module rb_hdr #(
   wire overflow_h1 = commit_live_h1 && payload_h1 && word_done_h1 && full_h1;
   wire write_h1 = commit_live_h1 && payload_h1 && word_done_h1 && !full_h1;
   wire finish_h1 = payload_h1 && last_h1;
-  wire lock_loss_h1 = commit_live_h1 && finish_h1 && !full_h1 && cur_lock_h1 && !lock_h1;
+  wire lock_loss_h1 = commit_live_h1 && finish_h1 && !full_h1 && cur_lost_h1;
 
   // next burst state
   reg [STATE_W-1:0] next_state_h1;
@@ -601,6 +603,7 @@ module rb_hdr #(
   reg [RB_BUF_WORD_W-1:0] word_h2;
   reg [     RB_POS_W-1:0] left_h2;
   reg                     start_lock_h2;
+  reg                     lost_h2;
   reg                     payload_h2;
   reg                     word_done_h2;
   reg [       SLOT_W-1:0] slot_h2;
@@ -653,6 +656,7 @@ module rb_hdr #(
     word_h2       <= payload_h1 ? cur_word_h1 : word_h1;
     left_h2       <= payload_h1 ? cur_left_h1 - 1'b1 : left_h1;
     start_lock_h2 <= cur_lock_h1;
+    lost_h2       <= payload_h1 ? cur_lost_h1 : lost_h1;
     payload_h2    <= payload_h1;
     word_done_h2  <= word_done_h1;
     slot_h2       <= slot_h1;
@@ -683,7 +687,8 @@ module rb_hdr #(
     phase_h2,
     (payload_h2 && !word_done_h2) ? filled_h2 : (payload_h2 ? {RB_BUF_WORD_W{1'b0}} : word_h2),
     left_h2,
-    start_lock_h2
+    start_lock_h2,
+    lost_h2
   };
 
   // stage h3: soft-buffer writes, aborts and burst information
