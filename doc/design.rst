@@ -91,7 +91,7 @@ a take is kept for the next visit, so each event is applied exactly once.
        leave 24 clocks after the pick window closes
    * - ``rb_car``
      - 12-pair delay line, seed mailbox, sample choice around the timing move, Costas loop with a
-       1,024-point sine table, lock detector, moments of the header
+       1,024-point sine table, lock detector, SNR moments at the seeded timing phase
    * - ``rb_hdr``
      - header buffer, 32-point Hadamard transform with the quality check, SNR and soft scale in
        the log domain, 4-bit quantizer, depuncturer, soft-buffer words, tickets, descriptors and
@@ -130,8 +130,236 @@ Detector
 Carrier
 ~~~~~~~
 
+The carrier unit receives the timing unit's matched-filter items one at a time: the channel, its
+epoch, the phase (0 for the on-time output, 1 for the mid output that follows it), the 16-bit
+symbol index, the timing sequence bit tseq and the two s12.0 rails. An item of a disabled channel
+or of an old epoch is dropped. The on-time item is held in the channel's state, and the mid item
+completes a pair {tseq of the mid item, on-time I and Q, mid I and Q}, which is written into the
+delay line at entry (symbol index mod 16) of the channel. The line holds 16 pairs per channel,
+and the carrier works on the pair of symbol index n − 12 when the pair of n arrives (Ds = 12). A
+fill count, from 0 when the channel is enabled and saturating at 15, counts the pairs written, so
+no pair is taken from the line before 12 were written.
+
+**Seed.** A carrier seed from the detector (first header symbol index h, half flag, tseq after the
+timing move, coarse frequency, carrier phase, station time and burst sequence) is kept in the
+channel's mailbox if the channel is enabled and the epoch matches. The time, frequency and burst
+sequence go into a per-channel burst store. At every mid item of the channel with a seed pending,
+g = (n − 12 − h) mod 2^16 is formed. The seed is consumed when it is stale (its epoch differs from
+the item's) or when g < 2^15. It starts a burst only if it is not stale, g = 0 and the fill count is
+at least 12. A seed that arrives after its header's first symbol has left the line is consumed
+without a burst (an assertion in the checker shows this never happens). A new start replaces the
+channel's burst, and the position counter p (u13.0) is 0 at the first header symbol and increments
+on every later pair, saturating at 8,191. All pairs after the start are processed, including
+those past the end of the burst, until the next start.
+
+**Sample choice.** A pair whose tseq equals the burst's tseq was sent after the timing move and is
+seeded. The carrier uses the on-time sample of a seeded pair. For an unseeded pair it uses the mid
+sample if the seed's half flag is set, and the on-time sample otherwise. This sample y (s12.0 I and
+Q) feeds both the rotator and the SNR moments.
+
+**Phase and frequency.** The phase θ is u32 in cycles (32 fraction bits), and the frequency f is
+s32 in cycles per symbol (32 fraction bits). With the clamp F = ``CAR_LOOP[31:16]`` taken as
+0x7FFF when bit 31 is set, the start sets θ = phase·2^16 and f = clamp(freq, −F, F)·2^16 from the
+seed's s16 values. Otherwise θ and f come from the channel's state.
+
+**Rotation.** The table index is r = (θ[31:22] + θ[21]) mod 1024. Its quadrant r[9:8] and its
+entry r[7:0] give c = round(2047·cos(2π·r[7:0]/1024)) and s = round(2047·sin(2π·r[7:0]/1024)), both
+s12.0, and the quadrant maps (c, s) to (c, s), (−s, c), (−c, −s) or (s, −c) for 0 to 3. Then
+I' = (I·c + Q·s + 1024) >> 11 and Q' = (Q·c − I·s + 1024) >> 11, both s13.0, which never overflow.
+
+**Loop.** The error is e = Q' if I' ≥ 0 and −Q' otherwise (s13.0). With kp = ``CAR_LOOP[4:0]`` and
+ki = ``CAR_LOOP[12:8]``, the products P = (e·2^16) >>> kp and J = (e·2^16) >>> ki are s32. The
+next phase is θ + f + P mod 2^32, with f from before this symbol, and the next frequency is
+f + J clamped to ±F·2^16.
+
+**Lock.** The averages a (s34.0) and b (u33.0) are 0 at the start and are updated for every pair by
+a = a − (a >>> 6) + I'^2 − Q'^2 and b = b − (b >> 6) + I'^2 + Q'^2, exact. The pair is in lock when
+a ≥ 0 and a·2^16 ≥ ``LOCK_THR``·b.
+
+**Soft value.** I' is saturated to s12.0 (−2,048 to 2,047) and passed on as the soft value.
+
+**Moments.** The power is w = I^2 + Q^2 of the raw sample y, at most 2^23, and its fourth-power
+term is v = (w >> 4)^2. From the start, a seeded pair at a position p ≤ 127 adds w to M2 (u32),
+v to M4 (u48) and 1 to K (u8). Unseeded pairs and later positions leave them unchanged. M2, M4 and
+K are 0 at the start. The timing move takes effect within the header, so K at p = 127 is the
+header's count plus 96 (an assertion covers this).
+
+**Per-channel state.** The unit keeps, per channel, the held on-time sample, the fill count, the
+burst flag, p, the burst's tseq and half flag (all 0 when the channel is enabled), θ, and f, a, b,
+M2, M4 and K (set at the start, so not used before one), the mailbox (cleared when the channel is
+enabled) and the burst store. Every per-channel value is read and written back within one item,
+so nothing is forwarded between items.
+
+**Outputs.** One item leaves per processed pair, a fixed number of clocks after its mid item, in
+the order the pairs arrived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - contents
+   * - ``cr_valid_o``, ``cr_ch_o``, ``cr_epoch_o``
+     - a processed pair, with its channel and epoch
+   * - ``cr_pos_o``
+     - p
+   * - ``cr_soft_o``
+     - the soft value, s12.0
+   * - ``cr_lock_o``
+     - the lock state after this pair's update
+   * - ``cr_m2_o``, ``cr_m4_o``, ``cr_count_o``
+     - M2, M4 and K after this pair at p = 31 and p = 127, and 0 at every other position
+   * - ``cr_time_o``, ``cr_freq_o``, ``cr_bseq_o``
+     - the seed's station time, coarse frequency (the value before the clamp) and burst sequence at
+       p = 31, and 0 at every other position
+
 Header and soft path
 ~~~~~~~~~~~~~~~~~~~~
+
+The unit takes the carrier's items and keeps a burst state per channel: idle, header, wait (for
+the header result) or payload. An item of a disabled channel or of an old epoch is dropped. The
+first row of the table below that matches an item applies, so every item at p = 0 starts a header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state and item
+     - action
+     - next state
+   * - any, p = 0
+     - store s_0 = x, E = x^2
+     - header
+   * - header, 1 ≤ p ≤ 31
+     - store s_p = x, E = E + x^2, and at p = 31 launch the header result
+     - header, or wait after p = 31
+   * - wait, p = 32, result valid
+     - first payload symbol
+     - payload
+   * - wait, any other item
+     - burst closed
+     - idle
+   * - payload, p ≠ 0
+     - payload symbol
+     - payload, or idle after the last symbol or an overflow
+   * - idle, p ≠ 0
+     - none
+     - idle
+
+Here x is the item's soft value (s12.0) and E (u28.0) the header energy. A header result is valid
+when it passed the quality check and its rate is not the reserved one. When the item at p = 0
+finds the channel in the payload state, or an item finds it in the wait state with a valid result
+and is not the first payload symbol, the burst that was open is aborted towards the decoder (see
+below).
+
+**Hadamard transform.** The 32 values s_0 to s_31 are transformed to
+W_v = Σ_j s_j·(−1)^popcount(v AND j) for v = 0 to 31, exact in s17.0, by five butterfly stages. The
+largest C = abs(W_v) is searched, and on a tie the lowest v wins. The header passes when E ≠ 0 and
+8·C^2 ≥ q·E with q = ``HDR_THR[7:0]``. The header fields are the spare bit (1 when W_v < 0), the
+rate code v[1:0] and the message count minus one v[4:2].
+
+**Payload length.** The burst has T = 256·N + 6 trellis steps. At rate 1/2 the payload has 2·T
+symbols. At rates 2/3 and 3/4 the pattern register of the rate gives the period P (0 is taken as
+1, and more than 8 as 8) and the keep mask, and the payload has
+floor(T/P)·k(P) + k(T mod P) symbols, where k(n) counts the set mask bits below bit 2n.
+
+**Logarithm and exponential.** Both use tables of 257 points with 16 fraction bits,
+B_i = round(2^16·log2(1 + i/256)) and X_i = round(2^16·2^(i/256)), and interpolate linearly. For an
+unsigned x, log2 finds the position e of the leading one, forms t = floor(x·2^(16−e)) − 2^16
+(u16), splits it into i = t[15:8] and j = t[7:0], and returns
+e·2^16 + B_i + floor((B_(i+1) − B_i)·j / 256) (u.16). For x = 0 it returns 0, as for x = 1. For
+a fraction u (u0.16), exp2 returns X_i + floor((X_(i+1) − X_i)·j / 256) (u1.16) with i = u[15:8]
+and j = u[7:0].
+
+**SNR estimate and soft scale.** One shared pipeline evaluates the estimate, once for the header
+set (launched at p = 31, for the soft scale) and once for the record's set (launched at p = 127 of
+a burst in the payload state, for the record's field). With M2, M4 and K of the launching item:
+
+#. Form X = 2·M2^2 − 256·K·M4, and 0 if that is negative (exact, u65).
+#. Take L = log2(X) (u7.16), r = L[22:17] and u = {L[16], L[15:1]}, and
+   S0 = floor(exp2(u)·2^(r−16)).
+#. Raise the signal to S = max(S0, M2 >> 4) for the record's set and S = max(S0, M2 >> 2) for the
+   header set.
+#. Form N = max(M2 − S, n) with n = M2 >> 10, or n = 1 when M2 < 1024 (u32).
+#. With LS = log2(S), LN = log2(N) and LK = log2(K), the SNR is
+   G = floor((LS − LN)·12330 / 2^20), limited to −2,560 and 5,120 (s16.8 dB, −10 dB to +20 dB).
+#. The scale's logarithm is A = 2^17 + floor((LS + LK) / 2) − LN (s24.16). With a = floor(A / 2^16)
+   and m = exp2(A mod 2^16), the scale is c = mant·2^−shift. When 7 − a < 0, mant = 255 and
+   shift = 0. Otherwise mant = floor((m + 256) / 512), or 255 if that is 256, and
+   shift = min(7 − a, 38).
+
+The field of the header set is not used, and the scale of the record's set is not used.
+
+**Quantizer.** A payload value x becomes v = min(7, floor((abs(x)·mant + h) / 2^shift)) with
+h = 2^(shift−1), or 0 when shift = 0, and the sign of x (−v for negative x). The levels are −7 to
++7, positive for a 0 bit, and 0 where the value is too small. abs(−2,048) is 2,048.
+
+**Depuncturing.** The channel's payload position is the step s (u12), the half b (0 for c0, 1 for
+c1) and the period phase φ (u3). The first payload symbol starts at s = 0, φ = 0 and b = 0, or
+b = 1 when bit 0 of the mask is clear. A symbol fills half b of step s. The step is complete after
+the symbol when b = 1 or mask bit 2φ + 1 is clear. Then s = s + 1, φ = φ + 1 (0 after P − 1) and
+b = 1 if mask bit 2φ of the new phase is clear, 0 otherwise. Otherwise b = 1 and s stays. At rate
+1/2 the mask is all ones and P = 1. A pattern that keeps neither half of a step is not supported
+(an assertion checks this).
+
+**Soft-buffer words.** Four steps make a 32-bit word, step s mod 4 in bits 8·(s mod 4) + 7 to
+8·(s mod 4), c0 in the lower nibble and c1 in the upper one, as 4-bit two's complement values.
+Halves that were punctured stay 0. A word is complete after the symbol that completes step
+4k + 3, or after the burst's last symbol. Before it is written, the fill is
+F = (4·w + 4 − f) mod 2,048, where w (u8) is the channel's word pointer and f (u11) the last free
+pointer that the decoder reported. A free pointer is taken only when (4·w − f) mod 2,048 ≤ 1,024,
+because a larger gap is left from the channel's previous enable. When F ≤ 1,024 the word is written
+at address w of the channel's buffer and w is incremented. Otherwise the burst overflows: it is
+aborted, ``OVERFLOW`` is counted and the detector is re-armed.
+
+**Tickets and descriptors.** A valid header result gives the decoder a descriptor with the
+channel, the burst's tag (u4, from 0 when the channel is enabled and incremented after each valid
+header), the first step 4·w and the count minus one, and gives the detector the payload length.
+After the word of a completed step 256k + 319 is written, a ticket (channel, tag, not final) is
+posted when 256k + 319 + 193 ≤ 256·N. After the word of the burst's last symbol, a final ticket is
+posted. An abort gives the decoder the channel, the tag and the resume step 4·w.
+
+**Lock and burst information.** The record's lock bit is the carrier's lock after the first
+payload symbol, kept in the channel's state. At payload symbol 96 (p = 128) the burst information
+(station time, coarse frequency and burst sequence from the item at p = 31, the record's SNR
+field, lock, spare bit, rate, count and tag) goes to the parity unit, so a burst aborted earlier
+posts none. After the last payload symbol, a burst that was out of lock after any of its payload
+symbols counts in ``LOCK_LOSS``.
+
+**Per-channel state.** When the channel is enabled the state is idle, the word pointer, free
+pointer and tag are 0, and the context (E, s, b, φ, the partial word, the symbols left and the
+lock flags) reads as 0 at the channel's next item. The header values, the header result and the
+record's SNR are written before they are read in a burst, so they have no initial value. Every
+per-channel value is read and written back within one item. The header result is written about 20
+clocks after the item at p = 31, before the first payload symbol can arrive 64 clocks later, and
+the record's SNR about 20 clocks after the item at p = 127, before the channel's next item can
+arrive 32 clocks later. Assertions in the checker cover both bounds.
+
+**Outputs.**
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - contents and timing
+   * - ``sp_wr_valid_o``, ``sp_wr_ch_o``, ``sp_wr_addr_o``, ``sp_wr_data_o``
+     - a soft-buffer word of the channel at word address w
+   * - ``sp_tk_valid_o``, ``sp_tk_ch_o``, ``sp_tk_tag_o``, ``sp_tk_final_o``
+     - a ticket, one clock after the write of its word
+   * - ``sp_bd_valid_o``, ``sp_bd_ch_o``, ``sp_bd_tag_o``, ``sp_bd_start_o``, ``sp_bd_count_o``
+     - a descriptor, one clock after a valid header result
+   * - ``sp_ab_valid_o``, ``sp_ab_ch_o``, ``sp_ab_tag_o``, ``sp_ab_resume_o``
+     - an abort with the resume step, at an overflow or when a new burst replaces one with a valid
+       header
+   * - ``sp_arm_valid_o``, ``sp_arm_ch_o``, ``sp_arm_abort_o``, ``sp_arm_len_o``
+     - detector re-arm: the payload length after a valid header, or an abort after an invalid
+       header or an overflow
+   * - ``sp_bi_valid_o`` and the ``sp_bi_*`` fields
+     - the burst information at payload symbol 96
+   * - ``sp_st_valid_o``, ``sp_st_ch_o``, ``sp_st_id_o``, ``sp_st_inc_o``
+     - a statistics increment of 1: ``NO_HEADER``, ``RESERVED``, ``OVERFLOW`` or ``LOCK_LOSS``
+   * - ``sp_hdr_err_o``, ``sp_overflow_o``
+     - interrupt causes, with the statistics increment
+   * - ``sp_busy_o``
+     - per channel, a burst open in the unit or at least four unfreed steps in its buffer
 
 Streams between the front end and the back end
 ----------------------------------------------
@@ -157,7 +385,7 @@ Streams between the front end and the back end
      - the first step of a channel that the decoder still needs
    * - burst information
      - ``rb_hdr`` to ``rb_par``
-     - time, frequency, SNR, lock, header fields and burst sequence, at the first payload symbol
+     - time, frequency, SNR, lock, header fields and burst sequence, at payload symbol 96
    * - message beats
      - ``rb_dec`` to ``rb_par``
      - 32 beats a message of eight decoded bits, their hard decisions and received flags, with
