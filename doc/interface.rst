@@ -799,9 +799,9 @@ SNR estimate
      noiseless burst reads 0x1400.
    - The soft scale takes the header symbols sent after the timing seed took effect (K at most
      32), because it must be ready before the first payload symbol. S is first raised to at least
-     M2/4 and N is taken as M2 − S, and the payload's soft values are the derotated real parts
-     multiplied by c = 4·sqrt(K·S)/N (4·sqrt(S)/N per symbol, kept to eight significant bits),
-     rounded and limited to ±7.
+     M2/4, N = M2 − S is raised to at least M2/1024, and the payload's soft values are the
+     derotated real parts multiplied by c = 4·sqrt(K·S)/N (4·sqrt(S)/N per symbol, kept to eight
+     significant bits), rounded and limited to ±7.
 
    The field never differs by more than 0.125 dB from E limited to the same range and computed in
    floating point from the same K values of y. The fixed-point errors (abs(y)^2 loses its four
