@@ -27,6 +27,10 @@ LINT_WAIVERS := dv/tb/rb_lint.vlt
 TB_LINT_WAIVERS := dv/tb/rb_lint_tb.vlt
 SLANG_WAIVERS := dv/tb/rb_slang.f
 TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
+LANE_LIST := dv/tb/lane/rb_lane_tb.f
+LANE_BUILD := $(BUILD)/rb_lane_tb
+LANE_BIN := $(LANE_BUILD)/rb_lane_tb
+LANE_CASE_BUILD := $(BUILD)/lane
 
 # Top-level cases in Verilator, the cases also run in the simulator, and the known failures
 # (each also in the README's known issues).
@@ -35,6 +39,11 @@ TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 re
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
 	crc_alarm
 SIM_CASES ?= one_burst_r12
+
+# Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
+# simulator.
+LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_reconfig lane_reset
+LANE_SIM_CASES ?= lane_rates lane_reset
 KNOWN_FAIL ?= pm_wrap_r12 latency_1msym ring_hold
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
@@ -51,7 +60,8 @@ VL_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
-	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim)
+	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim) \
+	$(LANE_CASES:%=%.lane-verilator) $(LANE_SIM_CASES:%=%.lane-sim)
 
 .PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab formal mutants tool-versions \
 	tools-present clean FORCE
@@ -164,6 +174,45 @@ $(RESULTS)/%.unit-verilator.result: $(UNIT_BUILD)/%/unit_tb FORCE
 $(RESULTS)/%.unit-sim.result: FORCE
 	$(call run_test,$*.unit-sim,$(call SIM_RUN,dv/tb/unit/$*_tb.f,$*_tb,$(SEED)) +seed=$(SEED),$*)
 
+# Lane testbench: run the case, then compare its boundary files with the bit-true model, whose
+# PASS line must be the last of the log.
+# $(1) test name, $(2) simulation command, $(3) case folder, $(4) run folder
+define run_lane
+	@echo "run $(1)"
+	@mkdir -p $(RESULTS)
+	@rm -rf $(4) && mkdir -p $(4)
+	@if timeout $(RUN_TIMEOUT) $(2) +case=$(3) +out=$(4) > $(RESULTS)/$(1).log 2>&1 \
+	    && $(PYTHON) dv/model/lanecmp.py $(3) $(4) >> $(RESULTS)/$(1).log 2>&1 \
+	    && tail -n 1 $(RESULTS)/$(1).log | grep -qE '^PASS rb_lane_tb( |$$)'; then \
+	  echo PASS > $(RESULTS)/$(1).result; \
+	else \
+	  echo FAIL > $(RESULTS)/$(1).result; tail -n 12 $(RESULTS)/$(1).log; \
+	fi
+	@echo "$$(cat $(RESULTS)/$(1).result) $(1)"
+endef
+
+$(LANE_BIN): FORCE
+	@echo "build rb_lane_tb in Verilator"
+	@mkdir -p $(LANE_BUILD)
+	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_lane_tb -f $(LANE_LIST) --Mdir $(LANE_BUILD) \
+	  -o rb_lane_tb > $(LANE_BUILD)/build.log 2>&1 || { tail -n 20 $(LANE_BUILD)/build.log; exit 1; }
+
+$(LANE_CASE_BUILD)/%/lane_params.txt: $(TOP_CASE_SRC)/%.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/lanegen.py $< $(LANE_CASE_BUILD)/$*
+
+$(RESULTS)/%.lane-verilator.result: $(LANE_CASE_BUILD)/%/lane_params.txt $(LANE_BIN) FORCE
+	$(call run_lane,$*.lane-verilator,$(LANE_BIN) +seed=$(SEED) $(VL_RUN_FLAGS),$(LANE_CASE_BUILD)/$*,$(LANE_CASE_BUILD)/$*/verilator)
+
+$(RESULTS)/%.lane-sim.result: $(LANE_CASE_BUILD)/%/lane_params.txt FORCE
+	$(call run_lane,$*.lane-sim,$(call SIM_RUN,$(LANE_LIST),rb_lane_tb,$(SEED)) +seed=$(SEED),$(LANE_CASE_BUILD)/$*,$(LANE_CASE_BUILD)/$*/sim)
+
+# One lane case alone, failing on a mismatch: make <case>.lane-verilator or <case>.lane-sim.
+%.lane-verilator: $(RESULTS)/%.lane-verilator.result
+	@grep -qx PASS $<
+
+%.lane-sim: $(RESULTS)/%.lane-sim.result
+	@grep -qx PASS $<
+
 # long cases and the alone-against-full-load comparison
 load:
 	@mkdir -p $(RESULTS)
@@ -237,6 +286,6 @@ tools-present:
 	@echo "tools present"
 
 clean:
-	rm -rf $(BUILD)/rb_tb $(BUILD)/unit $(BUILD)/test $(BUILD)/cases
+	rm -rf $(BUILD)/rb_tb $(BUILD)/unit $(BUILD)/test $(BUILD)/cases $(BUILD)/rb_lane_tb $(BUILD)/lane
 
 FORCE:

@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+# Lane boundary comparator
+
+import argparse
+import bisect
+import json
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+CHANNELS = 32
+READ_LATENCY = 2
+
+# fewest items a boundary must carry for the verdict
+DEFAULT_MIN_ITEMS = {"soft_read": 1}
+
+
+def read_lines(folder, name):
+    path = os.path.join(folder, name)
+    if not os.path.exists(path):
+        raise SystemExit("lanecmp: %s is missing" % path)
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+class Config:
+    """The configuration the lane saw, clock by clock, from cfg.txt."""
+
+    def __init__(self, folder):
+        self.events = []
+        for words in read_lines(folder, "cfg.txt"):
+            clock = int(words[0])
+            kind = words[1]
+            if kind == "reset":
+                self.events.append((clock, "reset", int(words[2])))
+            elif kind == "regs":
+                self.events.append((clock, "regs", [int(words[2], 16)] + [int(w) for w in words[3:]]))
+            elif kind == "step":
+                self.events.append((clock, "step", (int(words[2]), int(words[3]))))
+            elif kind == "enable":
+                self.events.append((clock, "enable", tuple(int(w) for w in words[2:6])))
+            else:
+                raise SystemExit("lanecmp: cfg.txt line cannot be parsed: %s" % " ".join(words))
+        self.clocks = [e[0] for e in self.events]
+        self.resets = [e[0] for e in self.events if e[1] == "reset" and e[2] == 1]
+        self.releases = [e[0] for e in self.events if e[1] == "reset" and e[2] == 0]
+
+        # per-channel enable and epoch history: (clock, enabled, epoch)
+        self.history = {c: [(-1, 0, 0)] for c in range(CHANNELS)}
+        for clock, kind, value in self.events:
+            if kind == "enable":
+                c, enabled, _, epoch = value
+                self.history[c].append((clock, enabled, epoch))
+            elif kind == "reset" and value == 1:
+                for c in range(CHANNELS):
+                    self.history[c].append((clock, 0, 0))
+
+    def cut(self, clock, latency):
+        """True when a reset falls between an item's input and its output, so it is lost."""
+        k = bisect.bisect_right(self.resets, clock)
+        return k < len(self.resets) and self.resets[k] <= clock + latency
+
+    def state(self, channel, clock):
+        """(enabled, epoch) of a channel as the lane saw it in a clock."""
+        entries = self.history[channel]
+        k = bisect.bisect_right([e[0] for e in entries], clock) - 1
+        return entries[k][1], entries[k][2]
+
+    def replay(self):
+        """Walk the events in order, yielding (clock, kind, value)."""
+        return iter(self.events)
+
+
+class Boundary:
+    """Item-by-item comparison of one boundary, per channel in order."""
+
+    def __init__(self, name, fields, position):
+        self.name = name
+        self.fields = fields
+        self.position = position
+        self.expected = {}
+        self.seen = {}
+        self.compared = 0
+        self.first = None
+
+    def expect(self, channel, clock, values, where):
+        self.expected.setdefault(channel, []).append((clock, tuple(values), where))
+
+    def observe(self, channel, clock, values):
+        self.seen.setdefault(channel, []).append((clock, tuple(values)))
+
+    def compare(self):
+        mismatches = []
+        for channel in sorted(set(self.expected) | set(self.seen)):
+            expected = self.expected.get(channel, [])
+            seen = self.seen.get(channel, [])
+            for k in range(max(len(expected), len(seen))):
+                if k >= len(expected) or k >= len(seen):
+                    if k < len(expected):
+                        clock, values, where = expected[k]
+                        mismatches.append((clock, channel, k, where, "clock %d %s" % (
+                            clock, self.show(values)), "nothing"))
+                    else:
+                        clock, values = seen[k]
+                        mismatches.append((clock, channel, k, "-", "nothing", "clock %d %s" % (
+                            clock, self.show(values))))
+                    break
+                e_clock, e_values, where = expected[k]
+                s_clock, s_values = seen[k]
+                self.compared += 1
+                if e_clock != s_clock or e_values != s_values:
+                    mismatches.append((s_clock, channel, k, where,
+                                       "clock %d %s" % (e_clock, self.show(e_values)),
+                                       "clock %d %s" % (s_clock, self.show(s_values))))
+                    break
+        if mismatches:
+            mismatches.sort()
+            self.first = mismatches
+        return not mismatches
+
+    def show(self, values):
+        return " ".join("%s=%s" % (name, value) for name, value in zip(self.fields, values))
+
+
+def check_soft_reads(folder):
+    """Soft buffer: every word the decoder reads is the last word written to its address."""
+    writes = {}
+    for words in read_lines(folder, "wr.txt"):
+        writes.setdefault((int(words[1]), int(words[2])), []).append((int(words[0]), words[3]))
+    reads = Boundary("soft read", ("data",), "read")
+    grants = []
+    for words in read_lines(folder, "sb.txt"):
+        clock = int(words[0])
+        if words[1] == "gnt":
+            channel, address = int(words[2]), int(words[3])
+            history = [w for w in writes.get((channel, address), []) if w[0] < clock]
+            value = history[-1][1] if history else "unwritten"
+            reads.expect(channel, clock + READ_LATENCY, (value,), "word %d" % address)
+            grants.append(channel)
+        elif words[1] == "data":
+            if not grants:
+                reads.observe(-1, clock, (words[2],))
+            else:
+                reads.observe(grants.pop(0), clock, (words[2],))
+    return [reads]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="compare a lane run with the bit-true model")
+    parser.add_argument("case", help="case folder (lane_check.json)")
+    parser.add_argument("run", help="folder with the boundary files of the run")
+    args = parser.parse_args()
+    with open(os.path.join(args.case, "lane_check.json")) as handle:
+        check = json.load(handle)
+    name = check["name"]
+    minimum = dict(DEFAULT_MIN_ITEMS)
+    minimum.update(check.get("min_items", {}))
+
+    config = Config(args.run)
+    boundaries = []
+    print("lanecmp: soft buffer reads")
+    boundaries += check_soft_reads(args.run)
+
+    passed = True
+    for b in boundaries:
+        ok = b.compare()
+        total = sum(len(v) for v in b.seen.values())
+        need = minimum.get(b.name.replace(" ", "_"), 0)
+        status = "match" if ok else "MISMATCH"
+        if total < need:
+            status += ", too few items (%d, at least %d)" % (total, need)
+            ok = False
+        print("  %-12s %7d items, %7d compared: %s" % (b.name, total, b.compared, status))
+        if b.first:
+            clock, channel, index, where, expected, seen = b.first[0]
+            print("    first difference: channel %d, item %d (%s)" % (channel, index, where))
+            print("      expected %s" % expected)
+            print("      seen     %s" % seen)
+        passed &= ok
+    print("  not compared: ingest, timing, detector, carrier, header and soft path (no bit-true "
+          "model yet)")
+    if passed:
+        print("PASS rb_lane_tb %s" % name)
+    else:
+        print("FAIL rb_lane_tb %s" % name)
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

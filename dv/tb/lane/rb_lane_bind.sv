@@ -1,0 +1,131 @@
+// Boundary monitor binds
+
+bind rb_ing rb_lane_ing_mon u_lane_mon (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tuser (s_axis_tuser),
+    .ig_valid_o   (ig_valid_o),
+    .ig_ch_o      (ig_ch_o),
+    .ig_epoch_o   (ig_epoch_o),
+    .ig_i_o       (ig_i_o),
+    .ig_q_o       (ig_q_o),
+    .ig_lane_err_o(ig_lane_err_o)
+);
+
+bind rb_tim rb_lane_tim_mon u_lane_mon (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tm_valid_o      (tm_valid_o),
+    .tm_ch_o         (tm_ch_o),
+    .tm_epoch_o      (tm_epoch_o),
+    .tm_phase_o      (tm_phase_o),
+    .tm_sym_o        (tm_sym_o),
+    .tm_tseq_o       (tm_tseq_o),
+    .tm_i_o          (tm_i_o),
+    .tm_q_o          (tm_q_o),
+    .dt_tseed_valid_i(dt_tseed_valid_i),
+    .dt_tseed_ch_i   (dt_tseed_ch_i),
+    .dt_tseed_half_i (dt_tseed_half_i),
+    .dt_tseed_frac_i (dt_tseed_frac_i)
+);
+
+bind rb_det rb_lane_det_mon u_lane_mon (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sp_arm_valid_i (sp_arm_valid_i),
+    .sp_arm_ch_i    (sp_arm_ch_i),
+    .sp_arm_abort_i (sp_arm_abort_i),
+    .sp_arm_len_i   (sp_arm_len_i),
+    .dt_cs_valid_o  (dt_cs_valid_o),
+    .dt_cs_ch_o     (dt_cs_ch_o),
+    .dt_cs_epoch_o  (dt_cs_epoch_o),
+    .dt_cs_hdr_sym_o(dt_cs_hdr_sym_o),
+    .dt_cs_half_o   (dt_cs_half_o),
+    .dt_cs_tseq_o   (dt_cs_tseq_o),
+    .dt_cs_freq_o   (dt_cs_freq_o),
+    .dt_cs_phase_o  (dt_cs_phase_o),
+    .dt_cs_m2_o     (dt_cs_m2_o),
+    .dt_cs_m4_o     (dt_cs_m4_o),
+    .dt_cs_time_o   (dt_cs_time_o),
+    .dt_cs_bseq_o   (dt_cs_bseq_o),
+    .dt_st_valid_o  (dt_st_valid_o),
+    .dt_st_ch_o     (dt_st_ch_o),
+    .dt_st_id_o     (dt_st_id_o),
+    .dt_st_inc_o    (dt_st_inc_o)
+);
+
+bind rb_car rb_lane_car_mon u_lane_mon (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cr_valid_o(cr_valid_o),
+    .cr_ch_o   (cr_ch_o),
+    .cr_epoch_o(cr_epoch_o),
+    .cr_pos_o  (cr_pos_o),
+    .cr_soft_o (cr_soft_o),
+    .cr_lock_o (cr_lock_o),
+    .cr_m2_o   (cr_m2_o),
+    .cr_m4_o   (cr_m4_o),
+    .cr_time_o (cr_time_o),
+    .cr_freq_o (cr_freq_o),
+    .cr_bseq_o (cr_bseq_o)
+);
+
+bind rb_hdr rb_lane_hdr_mon u_lane_mon (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sp_wr_valid_o  (sp_wr_valid_o),
+    .sp_wr_ch_o     (sp_wr_ch_o),
+    .sp_wr_addr_o   (sp_wr_addr_o),
+    .sp_wr_data_o   (sp_wr_data_o),
+    .sp_tk_valid_o  (sp_tk_valid_o),
+    .sp_tk_ch_o     (sp_tk_ch_o),
+    .sp_tk_tag_o    (sp_tk_tag_o),
+    .sp_tk_final_o  (sp_tk_final_o),
+    .sp_bd_valid_o  (sp_bd_valid_o),
+    .sp_bd_ch_o     (sp_bd_ch_o),
+    .sp_bd_tag_o    (sp_bd_tag_o),
+    .sp_bd_start_o  (sp_bd_start_o),
+    .sp_bd_count_o  (sp_bd_count_o),
+    .sp_ab_valid_o  (sp_ab_valid_o),
+    .sp_ab_ch_o     (sp_ab_ch_o),
+    .sp_ab_tag_o    (sp_ab_tag_o),
+    .sp_ab_resume_o (sp_ab_resume_o),
+    .dc_free_valid_i(dc_free_valid_i),
+    .dc_free_ch_i   (dc_free_ch_i),
+    .dc_free_ptr_i  (dc_free_ptr_i),
+    .sp_bi_valid_o  (sp_bi_valid_o),
+    .sp_bi_ch_o     (sp_bi_ch_o),
+    .sp_bi_tag_o    (sp_bi_tag_o),
+    .sp_bi_time_o   (sp_bi_time_o),
+    .sp_bi_freq_o   (sp_bi_freq_o),
+    .sp_bi_snr_o    (sp_bi_snr_o),
+    .sp_bi_lock_o   (sp_bi_lock_o),
+    .sp_bi_spare_o  (sp_bi_spare_o),
+    .sp_bi_rate_o   (sp_bi_rate_o),
+    .sp_bi_count_o  (sp_bi_count_o),
+    .sp_bi_bseq_o   (sp_bi_bseq_o),
+    .sp_st_valid_o  (sp_st_valid_o),
+    .sp_st_ch_o     (sp_st_ch_o),
+    .sp_st_id_o     (sp_st_id_o),
+    .sp_st_inc_o    (sp_st_inc_o),
+    .sp_hdr_err_o   (sp_hdr_err_o),
+    .sp_overflow_o  (sp_overflow_o)
+);
+
+bind rb_sbuf rb_lane_sbuf_mon u_lane_mon (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dc_rd_req_i  (dc_rd_req_i),
+    .dc_rd_ch_i   (dc_rd_ch_i),
+    .dc_rd_addr_i (dc_rd_addr_i),
+    .sb_rd_gnt_o  (sb_rd_gnt_o),
+    .sb_rd_valid_o(sb_rd_valid_o),
+    .sb_rd_data_o (sb_rd_data_o),
+    .sb_tk_valid_o(sb_tk_valid_o),
+    .sb_tk_ch_o   (sb_tk_ch_o),
+    .sb_tk_tag_o  (sb_tk_tag_o),
+    .sb_tk_final_o(sb_tk_final_o)
+);
