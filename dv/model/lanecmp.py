@@ -9,11 +9,16 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import bittrue as bt  # noqa: E402
+
 CHANNELS = 32
+INGEST_LATENCY = 6
+LANE_ERR_LATENCY = 1
+KEEP_CHECK = 2
 READ_LATENCY = 2
 
 # fewest items a boundary must carry for the verdict
-DEFAULT_MIN_ITEMS = {"soft_read": 1}
+DEFAULT_MIN_ITEMS = {"ingest": 1000, "soft_read": 1}
 
 
 def read_lines(folder, name):
@@ -72,6 +77,43 @@ class Config:
         return iter(self.events)
 
 
+class Lane:
+    """Registers and channel steps as they change, applied in clock order."""
+
+    def __init__(self, config):
+        self.events = config.events
+        self.next = 0
+        self.regs = bt.Registers()
+        self.steps = [0xB60B60B6] * CHANNELS
+        self.enabled = [0] * CHANNELS
+        self.epoch = [0] * CHANNELS
+        self.on_event = None
+
+    def advance(self, clock):
+        """Apply every event up to and including the clock."""
+        while self.next < len(self.events) and self.events[self.next][0] <= clock:
+            when, kind, value = self.events[self.next]
+            self.next += 1
+            if kind == "regs":
+                (self.regs.uw, self.regs.det_thr, self.regs.hdr_thr, self.regs.tim_loop,
+                 self.regs.car_loop, self.regs.agc, self.regs.lock_thr, self.regs.punct23,
+                 self.regs.punct34) = value
+            elif kind == "step":
+                self.steps[value[0]] = value[1]
+            elif kind == "enable":
+                c, enabled, start, epoch = value
+                if enabled and not self.enabled[c]:
+                    self.on_event("start", c, when)
+                self.enabled[c] = enabled
+                self.epoch[c] = epoch
+            elif kind == "reset" and value == 1:
+                self.regs = bt.Registers()
+                self.steps = [0xB60B60B6] * CHANNELS
+                self.enabled = [0] * CHANNELS
+                self.epoch = [0] * CHANNELS
+                self.on_event("reset", None, when)
+
+
 class Boundary:
     """Item-by-item comparison of one boundary, per channel in order."""
 
@@ -123,6 +165,50 @@ class Boundary:
         return " ".join("%s=%s" % (name, value) for name, value in zip(self.fields, values))
 
 
+def check_ingest(folder, config):
+    """Ingest: the model takes the samples the lane accepted."""
+    tables = bt.Tables()
+    lane = Lane(config)
+    gains = {}
+
+    def on_event(kind, channel, clock):
+        if kind == "start":
+            gains[channel] = bt.IngestChannel()
+        else:
+            gains.clear()
+
+    lane.on_event = on_event
+    items = Boundary("ingest", ("epoch", "i", "q"), "sample")
+    errors = Boundary("lane error", ("pulse",), "sample")
+    counts = {}
+    for words in read_lines(folder, "port.txt"):
+        clock = int(words[0])
+        if words[1] == "lane_err":
+            errors.observe(-1, clock, (1,))
+            continue
+        channel, i, q = int(words[1]), int(words[2]), int(words[3])
+        lane.advance(clock)
+        if channel // CHANNELS != 0:
+            if config.cut(clock, LANE_ERR_LATENCY):
+                continue
+            errors.expect(-1, clock + LANE_ERR_LATENCY, (1,), "clock %d" % clock)
+            continue
+        enabled, epoch = config.state(channel, clock)
+        later_enabled, later_epoch = config.state(channel, clock + KEEP_CHECK)
+        if not (enabled and later_enabled and later_epoch == epoch):
+            continue
+        index = counts.get(channel, 0)
+        counts[channel] = index + 1
+        i_out, q_out = gains.setdefault(channel, bt.IngestChannel()).sample(tables, lane.regs, i, q)
+        if config.cut(clock, INGEST_LATENCY):
+            continue
+        items.expect(channel, clock + INGEST_LATENCY, (epoch, i_out, q_out),
+                     "sample %d" % index)
+    for words in read_lines(folder, "ig.txt"):
+        items.observe(int(words[1]), int(words[0]), (int(words[2]), int(words[3]), int(words[4])))
+    return [items, errors]
+
+
 def check_soft_reads(folder):
     """Soft buffer: every word the decoder reads is the last word written to its address."""
     writes = {}
@@ -159,6 +245,8 @@ def main():
 
     config = Config(args.run)
     boundaries = []
+    print("lanecmp: ingest")
+    boundaries += check_ingest(args.run, config)
     print("lanecmp: soft buffer reads")
     boundaries += check_soft_reads(args.run)
 
@@ -178,8 +266,8 @@ def main():
             print("      expected %s" % expected)
             print("      seen     %s" % seen)
         passed &= ok
-    print("  not compared: ingest, timing, detector, carrier, header and soft path (no bit-true "
-          "model yet)")
+    print("  not compared: timing, detector, carrier, header and soft path (no bit-true model "
+          "yet)")
     if passed:
         print("PASS rb_lane_tb %s" % name)
     else:
