@@ -121,3 +121,164 @@ class IngestChannel:
         self.gain = clamp(self.gain + ((2 * target * target - power) >> regs.agc_shift), G_MIN,
                           G_MAX)
         return i_out, q_out
+
+
+# timing
+
+AAF_TAPS = 15
+MF_TAPS = 33
+MF_CENTRE = 16
+SYMBOL_START = 8
+U18 = (1 << 18) - 1
+
+
+def aaf_band(step):
+    top = step >> 24
+    return 0 if top < 0x40 else 1 if top < 0x5B else 2 if top < 0x80 else 3
+
+
+def leading_zeros(value, width=32):
+    count = 0
+    for bit in range(width - 1, -1, -1):
+        if (value >> bit) & 1:
+            break
+        count += 1
+    return count
+
+
+def fractional_delay(tables, step_reg, sigma, r):
+    """mu of the interpolant from r and sigma, as the NCO's table seed and Newton step give it."""
+    lam = min(leading_zeros(step_reg), 3)
+    r0 = tables.recip[bits(step_reg << lam, 30, 25)]
+    w = bits(sigma << lam, 32, 15)
+    product = w * r0
+    c = 0 if product > (1 << 29) else bits((1 << 29) - product, 28, 11)
+    rho = bits(r0 * c, 29, 12)
+    nu = bits(r << lam, 32, 15)
+    delta = (nu * rho) >> 18
+    return 0 if delta > (1 << 15) else (1 << 15) - delta
+
+
+def farrow(window, mu):
+    xm1, x0, x1, x2 = window
+    d3 = x2 - xm1 + 3 * (x0 - x1)
+    d1 = 6 * x1 - 2 * xm1 - 3 * x0 - x2
+    c3 = (2731 * d3) >> 12
+    c2 = 2 * (xm1 + x1) - 4 * x0
+    c1 = (2731 * d1) >> 12
+    c0 = 4 * x0
+    h1 = (c3 * mu) >> 15
+    h2 = ((h1 + c2) * mu) >> 15
+    h3 = ((h2 + c1) * mu) >> 15
+    return sat_sample(rounded_shift(h3 + c0, 2))
+
+
+class TimingChannel:
+    def __init__(self):
+        self.aaf_i = [0] * (AAF_TAPS - 1)
+        self.aaf_q = [0] * (AAF_TAPS - 1)
+        self.phi = 0
+        self.mid = 0
+        self.symbol = SYMBOL_START
+        self.toggle = 0
+        self.nco_i = [0, 0, 0]
+        self.nco_q = [0, 0, 0]
+        self.sigma = None
+        self.seed = None
+        self.mf_i = [0] * (MF_TAPS - 1)
+        self.mf_q = [0] * (MF_TAPS - 1)
+        self.mf_toggle = [0] * (MF_TAPS - 1)
+        self.on_time = None
+        self.mid_out = None
+        self.integrator = 0
+
+    def post_seed(self, half, frac):
+        self.seed = (half, signed(frac, 8))
+
+    def aaf(self, tables, band, history, x):
+        taps = [tables.aaf[band * 8 + k] for k in range(8)]
+        window = [x] + history
+        total = sum(taps[k] * (window[k] + window[AAF_TAPS - 1 - k]) for k in range(7))
+        total += taps[7] * window[7]
+        history.insert(0, x)
+        history.pop()
+        return sat_sample(rounded_shift(total, 11))
+
+    def matched_filter(self, tables, history, z):
+        window = [z] + history
+        total = sum(tables.mf[k] * (window[k] + window[MF_TAPS - 1 - k]) for k in range(16))
+        total += tables.mf[16] * window[MF_CENTRE]
+        return sat_sample(rounded_shift(total, 11))
+
+    def item(self, tables, regs, step_reg, i, q, take_seed):
+        """One ingest item; returns the matched-filter output it causes, or None.
+        take_seed tells whether a pending seed may be taken by a mid interpolant of this item."""
+        band = aaf_band(step_reg)
+        a_i = self.aaf(tables, band, self.aaf_i, i)
+        a_q = self.aaf(tables, band, self.aaf_q, q)
+
+        # NCO
+        sigma = step_reg if self.sigma is None else self.sigma
+        t = self.phi + sigma
+        window_i = self.nco_i + [a_i]
+        window_q = self.nco_q + [a_q]
+        self.nco_i = window_i[1:]
+        self.nco_q = window_q[1:]
+        if t < ONE:
+            self.phi = t
+            return None
+        r = t - ONE
+        self.phi = r
+        mu = fractional_delay(tables, step_reg, sigma, r)
+        phase = self.mid
+        symbol = self.symbol
+        toggle = self.toggle
+        took = False
+        if phase == 1 and self.seed is not None and take_seed:
+            half, frac = self.seed
+            self.seed = None
+            self.phi = r - (frac << 25) - half * ONE
+            if self.phi >= ONE:
+                self.phi = ONE - 1
+            self.toggle ^= 1
+            took = True
+        if phase == 1:
+            self.symbol = (self.symbol + 1) & 0xFFFF
+        self.mid ^= 1
+
+        # interpolator and matched filter
+        z_i = farrow(window_i, mu)
+        z_q = farrow(window_q, mu)
+        y_i = self.matched_filter(tables, self.mf_i, z_i)
+        y_q = self.matched_filter(tables, self.mf_q, z_q)
+        centre_toggle = self.mf_toggle[MF_CENTRE - 1]
+        self.mf_i = [z_i] + self.mf_i[:-1]
+        self.mf_q = [z_q] + self.mf_q[:-1]
+        self.mf_toggle = [toggle] + self.mf_toggle[:-1]
+        out = {"phase": phase, "sym": (symbol - SYMBOL_START) & 0xFFFF, "tseq": centre_toggle,
+               "i": y_i, "q": y_q, "took_seed": took}
+
+        # Gardner loop
+        if phase == 1:
+            self.mid_out = (y_i, y_q, centre_toggle)
+        else:
+            self.loop(regs, step_reg, y_i, y_q, centre_toggle)
+        return out
+
+    def loop(self, regs, step_reg, y_i, y_q, toggle):
+        enabled = (self.on_time is not None and self.mid_out is not None
+                   and self.on_time[2] == toggle and self.mid_out[2] == toggle)
+        p = q = 0
+        if enabled:
+            i_k, q_k, _ = self.on_time
+            i_m, q_m, _ = self.mid_out
+            e = i_m * (y_i - i_k) + q_m * (y_q - q_k)
+            u = (e * (step_reg >> 16)) >> 4
+            p = u >> regs.tim_kp
+            q = u >> regs.tim_ki
+        limit = step_reg >> regs.tim_clamp
+        self.integrator = clamp(self.integrator + q, -limit, limit)
+        low = max(step_reg - (step_reg >> 2), 1)
+        high = min(step_reg + (step_reg >> 2), ONE - 1)
+        self.sigma = clamp(step_reg + p + self.integrator, low, high)
+        self.on_time = (y_i, y_q, toggle)

@@ -15,10 +15,12 @@ CHANNELS = 32
 INGEST_LATENCY = 6
 LANE_ERR_LATENCY = 1
 KEEP_CHECK = 2
+TIMING_LATENCY = 21
+SEED_TAKE_LAG = 6
 READ_LATENCY = 2
 
 # fewest items a boundary must carry for the verdict
-DEFAULT_MIN_ITEMS = {"ingest": 1000, "soft_read": 1}
+DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "soft_read": 1}
 
 
 def read_lines(folder, name):
@@ -209,6 +211,56 @@ def check_ingest(folder, config):
     return [items, errors]
 
 
+def check_timing(folder, config):
+    """Timing: the model takes the RTL's ingest items and timing seeds."""
+    tables = bt.Tables()
+    lane = Lane(config)
+    channels = {}
+
+    def on_event(kind, channel, clock):
+        if kind == "start":
+            channels[channel] = bt.TimingChannel()
+        else:
+            channels.clear()
+
+    lane.on_event = on_event
+    seeds = {}
+    for words in read_lines(folder, "tseed.txt"):
+        seeds.setdefault(int(words[1]), []).append((int(words[0]), int(words[2]), int(words[3])))
+    items = Boundary("timing", ("phase", "sym", "tseq", "i", "q"), "interpolant")
+    counts = {}
+    sample_counts = {}
+    for words in read_lines(folder, "ig.txt"):
+        clock, channel, epoch = int(words[0]), int(words[1]), int(words[2])
+        i, q = int(words[3]), int(words[4])
+        lane.advance(clock)
+        enabled, now_epoch = config.state(channel, clock)
+        if not enabled or now_epoch != epoch or channel not in channels:
+            continue
+        state = channels[channel]
+        pending = seeds.get(channel, [])
+        while pending and pending[0][0] <= clock + SEED_TAKE_LAG:
+            post, half, frac = pending.pop(0)
+            if post >= clock - 200000 and config.state(channel, post)[0]:
+                state.post_seed(half, frac)
+        sample = sample_counts.get(channel, 0)
+        sample_counts[channel] = sample + 1
+        out = state.item(tables, lane.regs, lane.steps[channel], i, q, True)
+        if out is None:
+            continue
+        if config.cut(clock, TIMING_LATENCY):
+            continue
+        index = counts.get(channel, 0)
+        counts[channel] = index + 1
+        items.expect(channel, clock + TIMING_LATENCY,
+                     (epoch, out["phase"], out["sym"], out["tseq"], out["i"], out["q"])[1:],
+                     "interpolant %d (sample %d)" % (index, sample))
+    for words in read_lines(folder, "tm.txt"):
+        items.observe(int(words[1]), int(words[0]),
+                      (int(words[3]), int(words[4]), int(words[5]), int(words[6]), int(words[7])))
+    return [items]
+
+
 def check_soft_reads(folder):
     """Soft buffer: every word the decoder reads is the last word written to its address."""
     writes = {}
@@ -247,6 +299,8 @@ def main():
     boundaries = []
     print("lanecmp: ingest")
     boundaries += check_ingest(args.run, config)
+    print("lanecmp: timing")
+    boundaries += check_timing(args.run, config)
     print("lanecmp: soft buffer reads")
     boundaries += check_soft_reads(args.run)
 
@@ -266,8 +320,7 @@ def main():
             print("      expected %s" % expected)
             print("      seen     %s" % seen)
         passed &= ok
-    print("  not compared: timing, detector, carrier, header and soft path (no bit-true model "
-          "yet)")
+    print("  not compared: detector, carrier, header and soft path (no bit-true model yet)")
     if passed:
         print("PASS rb_lane_tb %s" % name)
     else:
