@@ -315,6 +315,111 @@ must parse, or the run fails.
         - channel whose records are written to ``records_ch<c>.txt``
         - no
 
+Lane testbench
+--------------
+
+The lane testbench checks the front end bit by bit. Its top module ``rb_lane_tb``
+(``dv/tb/lane``) holds one ``rb_lane`` of lane 0 with its context RAMs and soft buffers, the
+sample source ``rb_axis_src``, a model of the register block and ``rb_lane_dec``, a model of the
+decoder's side of the lane. Monitors bound to each unit by module name write every item that
+crosses a unit boundary to a text file, one item a line with its clock. After the run,
+``dv/model/lanecmp.py`` feeds the bit-true model of the lane (``dv/model/bittrue.py``, written
+from the section "Lane arithmetic" of the design guide and from the interface specification)
+and compares, item by item and bit by bit, every boundary it models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``rb_axis_src``
+     - plays ``lane0.txt`` as in the top-level testbench, with the lane spacing checks
+   * - register model
+     - drives the configuration inputs from the register writes of ``setup.txt`` and
+       ``actions.txt`` with the meanings and reset values of the interface specification: the
+       enable, a start flag in the first clock of an enable, an epoch that steps when the enable
+       falls, ``CH_STEP`` and the receiver registers. A poll of ``CH_STATUS`` waits 256 clocks
+       and then until the lane's busy flag of the channel is low and the decoder model holds
+       nothing of it.
+   * - ``rb_lane_dec``
+     - keeps each channel's burst descriptors, takes tickets in order, reads the chunk that a
+       ticket names (320 steps, or the rest of the burst for the final chunk) one word at a time,
+       and then returns the free pointer (the first step of the next chunk, or the burst's end
+       rounded up to a word). An abort releases its burst at the resume step. A third
+       descriptor of one channel and a final flag on the wrong chunk are errors.
+   * - ``rb_lane_*_mon``
+     - one monitor per unit, bound in ``dv/tb/lane/rb_lane_bind.sv`` with the unit's port names
+       only
+
+.. list-table:: Boundary files
+   :header-rows: 1
+
+   * - file
+     - items
+   * - ``port.txt``
+     - samples accepted at the lane port, and lane error pulses
+   * - ``ig.txt``
+     - ingest to timing
+   * - ``tm.txt``, ``tseed.txt``
+     - timing to detector and carrier, and the timing seeds taken in
+   * - ``cs.txt``, ``dst.txt``, ``arm.txt``
+     - carrier seeds with the burst detection fields, detector statistics events, re-arms
+       from the header unit
+   * - ``cr.txt``
+     - carrier symbols to the header unit
+   * - ``wr.txt``, ``sp_buf.txt``, ``bi.txt``, ``sp_st.txt``
+     - soft words written to the buffer, descriptors, tickets, aborts and free pointers,
+       burst information, statistics events and interrupt causes
+   * - ``sb.txt``
+     - soft-buffer reads granted and answered, and tickets released to the decoder
+   * - ``cfg.txt``
+     - every change of the configuration and of the reset, in the clock in which the lane sees it
+
+Each stage is checked in isolation: its model takes the RTL's own upstream items, so that a
+mismatch in one stage does not hide the next. The ingest model takes the accepted samples, and
+the timing model takes the RTL's ingest items and the timing seeds that the detector posted.
+Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
+transfer for ingest, 21 clocks after the ingest item for timing), and items in flight at a reset
+are not expected. The soft-buffer check needs no model: every word the decoder model reads must
+be the last word written to its address.
+
+For the first differing item of each boundary, the comparator prints the channel, the item's
+index within the channel (sample or interpolant), its clock and both values. The run passes
+only if every compared boundary matched and each carried at least its minimum number of items
+(by default 1,000 ingest items, 500 timing items and one soft-buffer read; a case can change
+these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
+line. The detector, carrier and header boundaries are written but not yet compared, and the
+comparator says so in every run.
+
+Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``
+object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs
+again from the register setup), ``tail_clocks``, ``min_items``, and ``drain`` (false leaves out
+the wait for a disabled channel to drain). ``dv/model/lanegen.py``
+writes them into ``build/lane/<case>``. ``make <case>.lane-verilator`` and ``make
+<case>.lane-sim`` run one case and fail on a mismatch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+   * - ``lane_rates``
+     - noiseless bursts at 4, 3, 2 and 1 Msym/s on four channels with carrier offsets up to 0.9%
+       of the symbol rate and clock offsets up to 100 ppm, round-robin order
+   * - ``lane_shuffled``
+     - eight noiseless channels at 1.5 to 4 Msym/s in an order shuffled every period
+   * - ``lane_noise``
+     - four channels at Es/N0 6 dB with random carrier and clock offsets, and three samples
+       for a channel of the other lane
+   * - ``lane_reconfig``
+     - a channel disabled in its burst, given another symbol rate and enabled again, while two
+       others run
+   * - ``lane_reenable``
+     - as ``lane_reconfig``, with the channel enabled again three clocks after its disable,
+       before it has drained
+   * - ``lane_reset``
+     - the lane reset in mid-burst on three channels, then the whole case again
+
 Unit testbenches
 ----------------
 
@@ -328,7 +433,8 @@ Tests
 -----
 
 ``make test`` runs the unit testbenches, the cases of ``TOP_CASES`` in Verilator and the cases of
-``SIM_CASES`` in the simulator. A case in ``KNOWN_FAIL`` runs and reports, but does not fail the
+``SIM_CASES`` in the simulator, and the lane cases of ``LANE_CASES`` in Verilator and of
+``LANE_SIM_CASES`` in the simulator. A case in ``KNOWN_FAIL`` runs and reports, but does not fail the
 target, and must be listed in the README's known issues.
 
 .. list-table::

@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import rbgen  # noqa: E402
 
-LANE_KEYS = ("lines", "reset_line", "tail_clocks", "min_items")
+LANE_KEYS = ("lines", "reset_line", "tail_clocks", "min_items", "drain")
 
 
 def main():
@@ -43,6 +43,9 @@ def main():
     if os.path.exists(actions):
         with open(actions) as handle:
             kept = [a for a in handle.read().splitlines() if int(a.split()[0]) < count]
+        # Without the drain wait, a channel is enabled again in the clocks after its disable.
+        if not lane.get("drain", True):
+            kept = [a for a in kept if a.split()[1] != "P"]
         with open(actions, "w") as out:
             out.write("".join(a + "\n" for a in kept))
 
