@@ -380,14 +380,16 @@ mismatch in one stage does not hide the next. The ingest model takes the accepte
 the timing model takes the RTL's ingest items and the timing seeds that the detector posted.
 Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
 transfer for ingest, 21 clocks after the ingest item for timing), and items in flight at a reset
-are not expected. The soft-buffer check needs no model: every word the decoder model reads must
-be the last word written to its address.
+are not expected. Two checks need no model. The detector's carrier seeds must carry burst
+sequence numbers from 0 in every enable, each declaration must count once in ``DETECTED`` (these
+two compare no clocks), and every word the decoder model reads must be the last word written to
+its address.
 
 For the first differing item of each boundary, the comparator prints the channel, the item's
 index within the channel (sample or interpolant), its clock and both values. The run passes
 only if every compared boundary matched and each carried at least its minimum number of items
-(by default 1,000 ingest items, 500 timing items and one soft-buffer read; a case can change
-these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
+(by default 1,000 ingest items, 500 timing items, one declaration and one soft-buffer read; a
+case can change these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
 line. The detector, carrier and header boundaries are written but not yet compared, and the
 comparator says so in every run.
 

@@ -20,7 +20,8 @@ SEED_TAKE_LAG = 6
 READ_LATENCY = 2
 
 # fewest items a boundary must carry for the verdict
-DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "soft_read": 1}
+DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "burst_sequence": 1, "detected_count": 1,
+                     "soft_read": 1}
 
 
 def read_lines(folder, name):
@@ -227,7 +228,7 @@ def check_timing(folder, config):
     seeds = {}
     for words in read_lines(folder, "tseed.txt"):
         seeds.setdefault(int(words[1]), []).append((int(words[0]), int(words[2]), int(words[3])))
-    items = Boundary("timing", ("phase", "sym", "tseq", "i", "q"), "interpolant")
+    items = Boundary("timing", ("epoch", "phase", "sym", "tseq", "i", "q"), "interpolant")
     counts = {}
     sample_counts = {}
     for words in read_lines(folder, "ig.txt"):
@@ -253,12 +254,37 @@ def check_timing(folder, config):
         index = counts.get(channel, 0)
         counts[channel] = index + 1
         items.expect(channel, clock + TIMING_LATENCY,
-                     (epoch, out["phase"], out["sym"], out["tseq"], out["i"], out["q"])[1:],
+                     (epoch, out["phase"], out["sym"], out["tseq"], out["i"], out["q"]),
                      "interpolant %d (sample %d)" % (index, sample))
     for words in read_lines(folder, "tm.txt"):
         items.observe(int(words[1]), int(words[0]),
-                      (int(words[3]), int(words[4]), int(words[5]), int(words[6]), int(words[7])))
+                      tuple(int(w) for w in words[2:8]))
     return [items]
+
+
+def check_detections(folder, config):
+    """Detector events against the interface specification: burst sequence numbers count from 0
+    in every enable, and each declaration counts once in DETECTED. The clocks are not compared."""
+    sequence = Boundary("burst sequence", ("epoch", "bseq"), "declaration")
+    detected = Boundary("detected count", ("id", "inc"), "declaration")
+    last = {}
+    for words in read_lines(folder, "cs.txt"):
+        clock, channel, epoch, bseq = int(words[0]), int(words[1]), int(words[2]), int(words[11])
+        previous = last.get(channel)
+        fresh = previous is None or previous[0] != epoch or config.cut(previous[2],
+                                                                        clock - previous[2])
+        expected = 0 if fresh else previous[1] + 1
+        last[channel] = (epoch, bseq, clock)
+        sequence.expect(channel, -1, (epoch, expected), "clock %s" % words[0])
+        sequence.observe(channel, -1, (epoch, bseq))
+        detected.expect(channel, -1, (0, 1), "clock %s" % words[0])
+    for words in read_lines(folder, "dst.txt"):
+        channel = int(words[1])
+        if channel // CHANNELS != 0:
+            detected.observe(-1, -1, (int(words[2]), int(words[3])))
+        elif int(words[2]) == 0:
+            detected.observe(channel, -1, (int(words[2]), int(words[3])))
+    return [sequence, detected]
 
 
 def check_soft_reads(folder):
@@ -301,6 +327,8 @@ def main():
     boundaries += check_ingest(args.run, config)
     print("lanecmp: timing")
     boundaries += check_timing(args.run, config)
+    print("lanecmp: detector events")
+    boundaries += check_detections(args.run, config)
     print("lanecmp: soft buffer reads")
     boundaries += check_soft_reads(args.run)
 
