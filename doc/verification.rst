@@ -376,8 +376,13 @@ and compares, item by item and bit by bit, every boundary it models.
      - every change of the configuration and of the reset, in the clock in which the lane sees it
 
 Each stage is checked in isolation: its model takes the RTL's own upstream items, so that a
-mismatch in one stage does not hide the next. The ingest model takes the accepted samples, and
-the timing model takes the RTL's ingest items and the timing seeds that the detector posted.
+mismatch in one stage does not hide the next. The ingest model takes the accepted samples, the
+timing model takes the RTL's ingest items and the timing seeds that the detector posted, and the
+detector model takes the RTL's timing items and the re-arms of the header unit. The detector
+model is written from the section "Detection" of the interface specification, with the reset
+values of ``DET_THR`` and ``DET_FLOOR``. It compares the first header symbol, the phase and the
+epoch of every carrier seed and the phase of every timing seed, but not yet their clocks,
+fractional timing, frequency, phase or moments.
 Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
 transfer for ingest, 21 clocks after the ingest item for timing), and items in flight at a reset
 are not expected. Two checks need no model. The detector's carrier seeds must carry burst
@@ -388,10 +393,10 @@ its address.
 For the first differing item of each boundary, the comparator prints the channel, the item's
 index within the channel (sample or interpolant), its clock and both values. The run passes
 only if every compared boundary matched and each carried at least its minimum number of items
-(by default 1,000 ingest items, 500 timing items, one declaration and one soft-buffer read; a
-case can change these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
-line. The detector, carrier and header boundaries are written but not yet compared, and the
-comparator says so in every run.
+(by default 1,000 ingest items, 500 timing items, one seed of each kind, one declaration and
+one soft-buffer read; a case can change these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
+line. The rest of the detector's seeds and the carrier and header boundaries are written but not
+yet compared, and the comparator says so in every run.
 
 Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``
 object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs

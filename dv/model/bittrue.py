@@ -282,3 +282,89 @@ class TimingChannel:
         high = min(step_reg + (step_reg >> 2), ONE - 1)
         self.sigma = clamp(step_reg + p + self.integrator, low, high)
         self.on_time = (y_i, y_q, toggle)
+
+
+# detector
+
+UW_LEN = 64
+SEGMENT = 16
+HEADER_LEN = 32
+PICK_OUTPUTS = 5
+DET_FLOOR_RESET = 0x20
+
+
+def det_quantize(y):
+    return min((y + 64) >> 7, 15)
+
+
+class DetectorChannel:
+    def __init__(self, regs):
+        self.history = {0: [], 1: []}
+        self.pick = None
+        self.gate = None
+        self.uw_sign = [-1 if (regs.uw >> k) & 1 else 1 for k in range(UW_LEN)]
+
+    def window(self, phase):
+        """Segment sums, D, E and segment powers of the phase's last 64 outputs."""
+        samples = self.history[phase]
+        sums = []
+        powers = []
+        for j in range(4):
+            re = im = power = 0
+            for k in range(SEGMENT * j, SEGMENT * (j + 1)):
+                i, q = samples[k]
+                re += self.uw_sign[k] * i
+                im += self.uw_sign[k] * q
+                power += i * i + q * q
+            sums.append((re, im))
+            powers.append(power)
+        d_re = d_im = 0
+        for j in range(1, 4):
+            (a, b), (c, e) = sums[j], sums[j - 1]
+            d_re += a * c + b * e
+            d_im += b * c - a * e
+        return sums, (d_re, d_im), sum(powers), powers
+
+    def output(self, regs, floor, phase, sym, i, q):
+        """One matched-filter output; returns the declaration (last UW symbol, phase) or None."""
+        history = self.history[phase]
+        history.append((det_quantize(i), det_quantize(q)))
+        if len(history) > UW_LEN:
+            history.pop(0)
+        if self.gate == "burst":
+            return None
+        if self.gate == "abort":
+            self.gate = None
+        elif self.gate is not None:
+            if (sym - self.gate) & 0xFFFF >= 0x8000:
+                return None
+            self.gate = None
+        if len(history) < UW_LEN:
+            valid = False
+            magnitude = 0
+            crossed = False
+        else:
+            _, (d_re, d_im), energy, powers = self.window(phase)
+            valid = all(p > floor for p in powers)
+            magnitude = d_re * d_re + d_im * d_im
+            crossed = valid and magnitude * 4096 * 4096 > (regs.det_thr * energy) ** 2
+        if self.pick is None:
+            if crossed:
+                self.pick = {"left": PICK_OUTPUTS - 1, "best": (magnitude, sym, phase)}
+            return None
+        if valid and magnitude > self.pick["best"][0]:
+            self.pick["best"] = (magnitude, sym, phase)
+        self.pick["left"] -= 1
+        if self.pick["left"] > 0:
+            return None
+        _, last_sym, best_phase = self.pick["best"]
+        self.pick = None
+        self.gate = "burst"
+        return last_sym, best_phase
+
+    def arm(self, abort, length, header_sym):
+        """A header result: re-arm at once on an abort, else after the payload's last symbol."""
+        if abort:
+            self.gate = "abort"
+        else:
+            self.gate = (header_sym + HEADER_LEN + length) & 0xFFFF

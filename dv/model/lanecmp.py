@@ -20,8 +20,8 @@ SEED_TAKE_LAG = 6
 READ_LATENCY = 2
 
 # fewest items a boundary must carry for the verdict
-DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "burst_sequence": 1, "detected_count": 1,
-                     "soft_read": 1}
+DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "carrier_seed": 1, "timing_seed": 1,
+                     "burst_sequence": 1, "detected_count": 1, "soft_read": 1}
 
 
 def read_lines(folder, name):
@@ -262,6 +262,51 @@ def check_timing(folder, config):
     return [items]
 
 
+def check_detector(folder, config):
+    """Detector: the model takes the RTL's timing items and re-arms."""
+    lane = Lane(config)
+    channels = {}
+
+    def on_event(kind, channel, clock):
+        if kind == "start":
+            channels[channel] = bt.DetectorChannel(lane.regs)
+        else:
+            channels.clear()
+
+    lane.on_event = on_event
+    arms = [(int(w[0]), int(w[1]), int(w[2]), int(w[3])) for w in read_lines(folder, "arm.txt")]
+    seeds = Boundary("carrier seed", ("epoch", "hdr_sym", "half"), "declaration")
+    timing_seeds = Boundary("timing seed", ("half",), "declaration")
+    headers = {}
+    counts = {}
+    for words in read_lines(folder, "tm.txt"):
+        clock, channel, epoch = int(words[0]), int(words[1]), int(words[2])
+        lane.advance(clock)
+        while arms and arms[0][0] < clock:
+            _, arm_channel, abort, length = arms.pop(0)
+            if arm_channel in channels:
+                channels[arm_channel].arm(abort, length, headers.get(arm_channel, 0))
+        enabled, now_epoch = config.state(channel, clock)
+        if not enabled or now_epoch != epoch or channel not in channels:
+            continue
+        found = channels[channel].output(lane.regs, bt.DET_FLOOR_RESET, int(words[3]),
+                                         int(words[4]), int(words[6]), int(words[7]))
+        if found is None:
+            continue
+        last_sym, phase = found
+        headers[channel] = (last_sym + 1) & 0xFFFF
+        index = counts.get(channel, 0)
+        counts[channel] = index + 1
+        where = "declaration %d, pick closed at clock %d" % (index, clock)
+        seeds.expect(channel, -1, (epoch, headers[channel], phase), where)
+        timing_seeds.expect(channel, -1, (phase,), where)
+    for words in read_lines(folder, "cs.txt"):
+        seeds.observe(int(words[1]), -1, (int(words[2]), int(words[3]), int(words[4])))
+    for words in read_lines(folder, "tseed.txt"):
+        timing_seeds.observe(int(words[1]), -1, (int(words[2]),))
+    return [seeds, timing_seeds]
+
+
 def check_detections(folder, config):
     """Detector events against the interface specification: burst sequence numbers count from 0
     in every enable, and each declaration counts once in DETECTED. The clocks are not compared."""
@@ -327,6 +372,8 @@ def main():
     boundaries += check_ingest(args.run, config)
     print("lanecmp: timing")
     boundaries += check_timing(args.run, config)
+    print("lanecmp: detector")
+    boundaries += check_detector(args.run, config)
     print("lanecmp: detector events")
     boundaries += check_detections(args.run, config)
     print("lanecmp: soft buffer reads")
@@ -348,7 +395,8 @@ def main():
             print("      expected %s" % expected)
             print("      seen     %s" % seen)
         passed &= ok
-    print("  not compared: detector, carrier, header and soft path (no bit-true model yet)")
+    print("  not compared: clocks, fractional timing, frequency, phase and moments of the "
+          "detector's seeds, carrier, header and soft path (no bit-true model yet)")
     if passed:
         print("PASS rb_lane_tb %s" % name)
     else:
