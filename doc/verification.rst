@@ -385,16 +385,21 @@ epoch of every carrier seed and the phase of every timing seed, but not yet thei
 fractional timing, frequency, phase or moments.
 Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
 transfer for ingest, 21 clocks after the ingest item for timing), and items in flight at a reset
-are not expected. Two checks need no model. The detector's carrier seeds must carry burst
-sequence numbers from 0 in every enable, each declaration must count once in ``DETECTED`` (these
-two compare no clocks), and every word the decoder model reads must be the last word written to
-its address.
+are not expected. Some checks need no model and compare no clocks. The detector's carrier seeds
+must carry burst sequence numbers from 0 in every enable, and each declaration must count once
+in ``DETECTED``. The header results (burst information) must carry the rate, message count,
+spare bit and burst sequence number of the case's bursts, in order within each enable. In a
+noiseless case every soft value written to the buffer must have the sign of its coded bit, and
+exactly the punctured bits must be erasures, at consecutive word addresses from the
+descriptor's start. Every word the decoder model reads must be the last word written to its
+address. A header result or soft word that never comes is caught only by the minimum counts.
 
 For the first differing item of each boundary, the comparator prints the channel, the item's
 index within the channel (sample or interpolant), its clock and both values. The run passes
 only if every compared boundary matched and each carried at least its minimum number of items
-(by default 1,000 ingest items, 500 timing items, one seed of each kind, one declaration and
-one soft-buffer read; a case can change these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
+(by default 1,000 ingest items, 500 timing items, one seed of each kind, one declaration, one
+header result, one soft value in a noiseless case and one soft-buffer read; a case can change
+these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
 line. The rest of the detector's seeds and the carrier and header boundaries are written but not
 yet compared, and the comparator says so in every run.
 

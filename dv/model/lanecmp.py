@@ -10,6 +10,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import bittrue as bt  # noqa: E402
+import waveform as wf  # noqa: E402
 
 CHANNELS = 32
 INGEST_LATENCY = 6
@@ -21,7 +22,8 @@ READ_LATENCY = 2
 
 # fewest items a boundary must carry for the verdict
 DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "carrier_seed": 1, "timing_seed": 1,
-                     "burst_sequence": 1, "detected_count": 1, "soft_read": 1}
+                     "burst_sequence": 1, "detected_count": 1, "header_result": 1,
+                     "soft_signs": 1, "soft_read": 1}
 
 
 def read_lines(folder, name):
@@ -63,6 +65,19 @@ class Config:
             elif kind == "reset" and value == 1:
                 for c in range(CHANNELS):
                     self.history[c].append((clock, 0, 0))
+
+    def enable_index(self, channel, clock):
+        """(pass, enable): the resets before the clock, and the channel's enables since the
+        last of them, less one."""
+        passes = bisect.bisect_right(self.resets, clock)
+        since = self.resets[passes - 1] if passes else -1
+        count = 0
+        enabled = 0
+        for when, now, _ in self.history[channel]:
+            if since < when <= clock:
+                count += 1 if now and not enabled else 0
+            enabled = now
+        return passes, count - 1
 
     def cut(self, clock, latency):
         """True when a reset falls between an item's input and its output, so it is lost."""
@@ -332,6 +347,103 @@ def check_detections(folder, config):
     return [sequence, detected]
 
 
+def case_bursts(case):
+    """The case's bursts with a valid header, per channel in order, from expected.txt."""
+    bursts = {}
+    for words in read_lines(case, "expected.txt"):
+        if words[0].startswith("#"):
+            continue
+        channel, seq, index, count = (int(w) for w in words[:4])
+        rate, spare = int(words[4]), int(words[5])
+        enable = int(words[10]) if len(words) > 10 else 0
+        if channel // CHANNELS != 0:
+            continue
+        own = bursts.setdefault(channel, [])
+        if index == 0:
+            own.append({"seq": seq, "enable": enable, "count": count, "rate": rate,
+                        "spare": spare, "messages": []})
+        own[-1]["messages"].append(wf.hex_to_bits(words[6]))
+    return bursts
+
+
+def check_header_results(case, folder, config):
+    """Header results against the headers the case sent: rate, count, spare and sequence."""
+    bursts = case_bursts(case)
+    results = Boundary("header result", ("bseq", "rate", "count", "spare"), "burst")
+    seen = {}
+    for words in read_lines(folder, "bi.txt"):
+        clock, channel = int(words[0]), int(words[1])
+        key = (channel,) + config.enable_index(channel, clock)
+        seen.setdefault(key, []).append((int(words[10]), int(words[8]), int(words[9]),
+                                         int(words[7])))
+    for key in sorted(seen):
+        channel, _, enable = key
+        own = [b for b in bursts.get(channel, []) if b["enable"] == enable]
+        for k, values in enumerate(seen[key]):
+            results.observe(channel, -1, values)
+            if k < len(own):
+                b = own[k]
+                results.expect(channel, -1, (b["seq"], b["rate"], b["count"] - 1, b["spare"]),
+                               "enable %d burst %d" % (enable, k))
+    return [results]
+
+
+def check_soft_signs(case, folder, config, check):
+    """Noiseless bursts: every soft value written has the sign of its coded bit, and exactly
+    the punctured bits are erasures."""
+    signs = Boundary("soft signs", ("step", "c0", "c1"), "step")
+    if not check.get("noiseless"):
+        return []
+    bursts = case_bursts(case)
+    words = {}
+    for line in read_lines(folder, "wr.txt"):
+        words.setdefault(int(line[1]), []).append((int(line[0]), int(line[2]), int(line[3], 16)))
+    starts = {}
+    for line in read_lines(folder, "sp_buf.txt"):
+        if line[1] == "bd":
+            starts.setdefault(int(line[2]), []).append((int(line[0]), int(line[4])))
+    for channel, own in starts.items():
+        written = words.get(channel, [])
+        index = {}
+        for k, (clock, start) in enumerate(own):
+            key = config.enable_index(channel, clock)
+            position = index.get(key, 0)
+            index[key] = position + 1
+            candidates = [b for b in bursts.get(channel, []) if b["enable"] == key[1]]
+            if position >= len(candidates):
+                signs.observe(channel, -1, ("descriptor without a burst", 0, 0))
+                continue
+            b = candidates[position]
+            end = own[k + 1][0] if k + 1 < len(own) else None
+            later = [w for w in written if w[0] >= clock and (end is None or w[0] < end)
+                     and config.enable_index(channel, w[0]) == key]
+            steps = wf.payload_steps(b["count"])
+            bits = [bit for m in b["messages"] for bit in m] + [0] * wf.TAIL
+            code = wf.conv_encode(bits)
+            keep = wf.keep_mask(b["rate"], steps, check["punct23"], check["punct34"])
+            for step in range(steps):
+                word = step // 4
+                if word >= len(later):
+                    break
+                w_clock, address, data = later[word]
+                if address != ((start >> 2) + word) & 0xFF:
+                    signs.observe(channel, -1, ("address %d" % address, 0, 0))
+                    signs.expect(channel, -1, ("address %d" % (((start >> 2) + word) & 0xFF), 0,
+                                               0), "burst %d word %d" % (k, word))
+                    break
+                value = (data >> (8 * (step % 4))) & 0xFF
+                seen = []
+                want = []
+                for bit in range(2):
+                    soft = bt.signed((value >> (4 * bit)) & 0xF, 4)
+                    seen.append("0" if soft == 0 else "+" if soft > 0 else "-")
+                    want.append("+-"[code[step, bit]] if keep[step, bit] else "0")
+                signs.expect(channel, -1, (step, want[0], want[1]),
+                             "burst %d step %d, written at clock %d" % (k, step, w_clock))
+                signs.observe(channel, -1, (step, seen[0], seen[1]))
+    return [signs]
+
+
 def check_soft_reads(folder):
     """Soft buffer: every word the decoder reads is the last word written to its address."""
     writes = {}
@@ -376,6 +488,9 @@ def main():
     boundaries += check_detector(args.run, config)
     print("lanecmp: detector events")
     boundaries += check_detections(args.run, config)
+    print("lanecmp: header results and soft signs")
+    boundaries += check_header_results(args.case, args.run, config)
+    boundaries += check_soft_signs(args.case, args.run, config, check)
     print("lanecmp: soft buffer reads")
     boundaries += check_soft_reads(args.run)
 

@@ -54,7 +54,11 @@ def main():
         if "reset_line" in lane:
             out.write("reset_line %d\n" % int(lane["reset_line"]))
     with open(os.path.join(args.outdir, "lane_check.json"), "w") as out:
-        json.dump({"name": name, "min_items": lane.get("min_items", {})}, out, indent=1)
+        json.dump({"name": name, "min_items": lane.get("min_items", {}),
+                   "noiseless": bool(spec.get("noiseless", False)),
+                   "punct23": rbgen.number(spec.get("punct23", rbgen.wf.PUNCT23_RESET)),
+                   "punct34": rbgen.number(spec.get("punct34", rbgen.wf.PUNCT34_RESET))},
+                  out, indent=1)
 
 
 if __name__ == "__main__":
