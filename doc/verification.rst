@@ -379,13 +379,13 @@ Each stage is checked in isolation: its model takes the RTL's own upstream items
 mismatch in one stage does not hide the next. The ingest model takes the accepted samples, the
 timing model takes the RTL's ingest items and the timing seeds that the detector posted, and the
 detector model takes the RTL's timing items and the re-arms of the header unit. The detector
-model is written from the section "Detection" of the interface specification, with the reset
-values of ``DET_THR`` and ``DET_FLOOR``. It compares the first header symbol, the phase and the
-epoch of every carrier seed and the phase of every timing seed, but not yet their clocks,
-fractional timing, frequency, phase or moments.
+model uses the reset value of ``DET_FLOOR``. It compares every field of the carrier seeds,
+timing seeds and ``DETECTED`` events with their clocks. The section does not give the clock at
+which a re-arm is taken, so the model takes a re-arm posted at clock t with the channel's first
+output presented after clock t − 21, which gives the same output for any value from 1 to 24.
 Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
-transfer for ingest, 21 clocks after the ingest item for timing), and items in flight at a reset
-are not expected. Some checks need no model and compare no clocks. The detector's carrier seeds
+transfer for ingest, 21 clocks after the ingest item for timing, 25 clocks after the timing item
+for the detector's seeds), and items in flight at a reset are not expected. Some checks need no model and compare no clocks. The detector's carrier seeds
 must carry burst sequence numbers from 0 in every enable, and each declaration must count once
 in ``DETECTED``. The header results (burst information) must carry the rate, message count,
 spare bit and burst sequence number of the case's bursts, in order within each enable. In a
@@ -397,11 +397,12 @@ address. A header result or soft word that never comes is caught only by the min
 For the first differing item of each boundary, the comparator prints the channel, the item's
 index within the channel (sample or interpolant), its clock and both values. The run passes
 only if every compared boundary matched and each carried at least its minimum number of items
-(by default 1,000 ingest items, 500 timing items, one seed of each kind, one declaration, one
+(by default 1,000 ingest items, 500 timing items, one seed and event of each kind, one
+declaration, one
 header result, one soft value in a noiseless case and one soft-buffer read; a case can change
 these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
-line. The rest of the detector's seeds and the carrier and header boundaries are written but not
-yet compared, and the comparator says so in every run.
+line. The carrier and header boundaries are written but not yet compared bit by bit, and the
+comparator says so in every run.
 
 Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``
 object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs

@@ -61,6 +61,9 @@ class Tables:
         self.aaf = load_table("rb_tim_coef.vh", "rb_aaf_coef")
         self.mf = load_table("rb_tim_coef.vh", "rb_mf_coef")
         self.recip = load_table("rb_tim_coef.vh", "rb_recip_seed")
+        self.det_atan = load_table("rb_det_tables.vh", "rb_det_atan")
+        self.det_sine = load_table("rb_det_tables.vh", "rb_det_sine")
+        self.det_tcorr = load_table("rb_det_tables.vh", "rb_det_tcorr")
 
 
 # registers
@@ -289,82 +292,186 @@ class TimingChannel:
 UW_LEN = 64
 SEGMENT = 16
 HEADER_LEN = 32
-PICK_OUTPUTS = 5
+ROW_LEN = 63
+PICK_OUTPUTS = 4
 DET_FLOOR_RESET = 0x20
+CORDIC_GAIN_Q14 = 26981
+CORDIC_STEPS = 16
+TURN = 1 << 20
+SEED_LATENCY = 25
+GATE_AFTER_SEED = 256
 
 
 def det_quantize(y):
-    return min((y + 64) >> 7, 15)
+    return 15 if y + 64 > 2047 else (y + 64) >> 7
+
+
+def cordic(tables, x, y):
+    """Vectoring CORDIC: (magnitude u22.0, angle in 2^20 turns)."""
+    x <<= 2
+    y <<= 2
+    z = 0
+    if x < 0:
+        x, y, z = -x, -y, TURN >> 1
+    for i in range(CORDIC_STEPS):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + tables.det_atan[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - tables.det_atan[i]
+    return bits(x, 23, 2), z % TURN
 
 
 class DetectorChannel:
-    def __init__(self, regs):
-        self.history = {0: [], 1: []}
-        self.pick = None
-        self.gate = None
-        self.uw_sign = [-1 if (regs.uw >> k) & 1 else 1 for k in range(UW_LEN)]
+    """One channel's detector context, stepped once per matched-filter output."""
 
-    def window(self, phase):
-        """Segment sums, D, E and segment powers of the phase's last 64 outputs."""
-        samples = self.history[phase]
+    def __init__(self):
+        self.rows = {0: [], 1: []}
+        self.fill = {0: 0, 1: 0}
+        self.state = "armed"
+        self.count = 0
+        self.best = None
+        self.after_pending = False
+        self.previous_m = 0
+        self.frac = 0
+        self.gate = 0
+        self.bursts = 0
+        self.derotate = False
+        self.mailbox = None
+
+    def post_arm(self, abort, length):
+        self.mailbox = (abort, length)
+
+    def output(self, tables, regs, floor, item):
+        """item: dict with phase, sym, tseq, i, q, epoch. Returns the seeds or None."""
+        phase = item["phase"]
+        row = self.rows[phase]
+        q_new = (det_quantize(item["i"]), det_quantize(item["q"]))
+        full = self.fill[phase] == ROW_LEN
+        window = [(0, 0)] * (ROW_LEN - len(row)) + row + [q_new]
+        powers_all = [qi * qi + qq * qq for qi, qq in window]
+        energy = sum(powers_all)
+        moment4 = sum(p * p for p in powers_all)
         sums = []
         powers = []
         for j in range(4):
-            re = im = power = 0
+            re = im = 0
             for k in range(SEGMENT * j, SEGMENT * (j + 1)):
-                i, q = samples[k]
-                re += self.uw_sign[k] * i
-                im += self.uw_sign[k] * q
-                power += i * i + q * q
+                sign = -1 if (regs.uw >> k) & 1 else 1
+                re += sign * window[k][0]
+                im += sign * window[k][1]
             sums.append((re, im))
-            powers.append(power)
+            powers.append(sum(powers_all[SEGMENT * j:SEGMENT * (j + 1)]))
         d_re = d_im = 0
         for j in range(1, 4):
             (a, b), (c, e) = sums[j], sums[j - 1]
             d_re += a * c + b * e
             d_im += b * c - a * e
-        return sums, (d_re, d_im), sum(powers), powers
 
-    def output(self, regs, floor, phase, sym, i, q):
-        """One matched-filter output; returns the declaration (last UW symbol, phase) or None."""
-        history = self.history[phase]
-        history.append((det_quantize(i), det_quantize(q)))
-        if len(history) > UW_LEN:
-            history.pop(0)
-        if self.gate == "burst":
-            return None
-        if self.gate == "abort":
-            self.gate = None
-        elif self.gate is not None:
-            if (sym - self.gate) & 0xFFFF >= 0x8000:
-                return None
-            self.gate = None
-        if len(history) < UW_LEN:
-            valid = False
-            magnitude = 0
-            crossed = False
-        else:
-            _, (d_re, d_im), energy, powers = self.window(phase)
-            valid = all(p > floor for p in powers)
-            magnitude = d_re * d_re + d_im * d_im
-            crossed = valid and magnitude * 4096 * 4096 > (regs.det_thr * energy) ** 2
-        if self.pick is None:
-            if crossed:
-                self.pick = {"left": PICK_OUTPUTS - 1, "best": (magnitude, sym, phase)}
-            return None
-        if valid and magnitude > self.pick["best"][0]:
-            self.pick["best"] = (magnitude, sym, phase)
-        self.pick["left"] -= 1
-        if self.pick["left"] > 0:
-            return None
-        _, last_sym, best_phase = self.pick["best"]
-        self.pick = None
-        self.gate = "burst"
-        return last_sym, best_phase
+        # row update
+        row.append(q_new)
+        if len(row) > ROW_LEN:
+            row.pop(0)
+        self.fill[phase] = min(self.fill[phase] + 1, ROW_LEN)
 
-    def arm(self, abort, length, header_sym):
-        """A header result: re-arm at once on an abort, else after the payload's last symbol."""
-        if abort:
-            self.gate = "abort"
+        # CORDIC input: D, or C for the derotation output
+        derotation = self.derotate
+        self.derotate = False
+        if derotation:
+            c_re, c_im = self.derotated(tables)
+            m, z = cordic(tables, c_re >> 2, c_im >> 2)
         else:
-            self.gate = (header_sym + HEADER_LEN + length) & 0xFFFF
+            m, z = cordic(tables, d_re, d_im)
+
+        threshold = (regs.det_thr * CORDIC_GAIN_Q14) >> 10
+        eligible = full and not derotation and min(powers) > floor
+        crossing = eligible and (m << 16) > threshold * energy
+        if self.after_pending:
+            self.after = m
+            self.after_pending = False
+        candidate = {"m": m, "before": self.previous_m, "sym": item["sym"], "phase": phase,
+                     "z": z, "energy": energy, "m4": moment4, "sums": sums}
+        self.previous_m = 0 if derotation else m
+
+        # arm mailbox, taken at the context read in any state
+        arm = self.mailbox
+        self.mailbox = None
+
+        seeds = None
+        state = self.state
+        if state == "armed":
+            if crossing:
+                self.take_best(candidate)
+                self.state = "pick"
+                self.count = 0
+        elif state == "pick":
+            if eligible and m > self.best["m"]:
+                self.take_best(candidate)
+            self.count += 1
+            if self.count == PICK_OUTPUTS:
+                self.state = "next"
+        elif state == "next":
+            self.fraction(tables)
+            self.derotate = True
+            self.state = "final"
+        elif state == "final":
+            if derotation:
+                seeds = self.seeds(tables, item, z)
+                self.bursts += 1
+                self.gate = (item["sym"] + GATE_AFTER_SEED) & 0xFFFF
+                self.state = "wait"
+            else:
+                self.state = "armed"
+        elif state == "wait":
+            if arm is not None and arm[0]:
+                self.state = "armed"
+            elif arm is not None:
+                self.gate = (self.best["sym"] + HEADER_LEN + arm[1]) & 0xFFFF
+                self.state = "gated"
+            elif signed(item["sym"] - self.gate, 16) >= 0:
+                self.state = "armed"
+        elif state == "gated":
+            if arm is not None and arm[0]:
+                self.state = "armed"
+            elif signed(item["sym"] - self.gate, 16) > 0:
+                self.state = "armed"
+        return seeds
+
+    def take_best(self, candidate):
+        self.best = candidate
+        self.after_pending = True
+        self.after = 0
+
+    def fraction(self, tables):
+        before, best, after = self.best["before"], self.best["m"], self.after
+        n = after - before
+        d = 2 * best - before - after
+        if d <= 0 or abs(n) >= d:
+            index = 64
+        else:
+            index = (128 * abs(n) + d) // (2 * d)
+        offset = tables.det_tcorr[index]
+        self.frac = -offset if n < 0 else offset
+
+    def derotated(self, tables):
+        """C: the best's segment sums turned to the first header symbol."""
+        z = signed(self.best["z"], 20)
+        c_re = c_im = 0
+        for j in range(4):
+            turn = (z * (113 - 32 * j)) % (1 << 25)
+            index = turn >> 16
+            step = index & 0x7F
+            near = tables.det_sine[step]
+            far = tables.det_sine[127 - step]
+            quarter = index >> 7
+            cos, sin = ((far, near), (-near, far), (-far, -near), (near, -far))[quarter]
+            p_re, p_im = self.best["sums"][j]
+            c_re += p_re * cos - p_im * sin
+            c_im += p_re * sin + p_im * cos
+        return c_re, c_im
+
+    def seeds(self, tables, item, z):
+        freq = signed(((self.best["z"] + 128) >> 8) % (1 << 12), 12)
+        return {"hdr_sym": (self.best["sym"] + 1) & 0xFFFF, "half": self.best["phase"],
+                "frac": self.frac, "tseq": item["tseq"] ^ 1, "freq": freq,
+                "phase": ((z + 8) >> 4) % (1 << 16), "m2": self.best["energy"] << 14,
+                "m4": self.best["m4"] << 12, "bseq": self.bursts}

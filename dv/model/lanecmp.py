@@ -19,9 +19,16 @@ KEEP_CHECK = 2
 TIMING_LATENCY = 21
 SEED_TAKE_LAG = 6
 READ_LATENCY = 2
+STATION_TIME_BASE = 1 << 40
+
+# The section does not give the clock of the detector's context read, where a re-arm posted
+# earlier is taken. It lies before the seeds leave, and any value from 1 to 24 gives the same
+# take for a channel whose outputs are at least 32 clocks apart.
+ARM_TAKE = 21
 
 # fewest items a boundary must carry for the verdict
 DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "carrier_seed": 1, "timing_seed": 1,
+                     "detector_event": 1,
                      "burst_sequence": 1, "detected_count": 1, "header_result": 1,
                      "soft_signs": 1, "soft_read": 1}
 
@@ -279,47 +286,60 @@ def check_timing(folder, config):
 
 def check_detector(folder, config):
     """Detector: the model takes the RTL's timing items and re-arms."""
+    tables = bt.Tables()
     lane = Lane(config)
     channels = {}
 
     def on_event(kind, channel, clock):
         if kind == "start":
-            channels[channel] = bt.DetectorChannel(lane.regs)
+            channels[channel] = bt.DetectorChannel()
         else:
             channels.clear()
 
     lane.on_event = on_event
     arms = [(int(w[0]), int(w[1]), int(w[2]), int(w[3])) for w in read_lines(folder, "arm.txt")]
-    seeds = Boundary("carrier seed", ("epoch", "hdr_sym", "half"), "declaration")
-    timing_seeds = Boundary("timing seed", ("half",), "declaration")
-    headers = {}
+    seeds = Boundary("carrier seed", ("epoch", "hdr_sym", "half", "tseq", "freq", "phase", "m2",
+                                      "m4", "time", "bseq"), "declaration")
+    timing_seeds = Boundary("timing seed", ("half", "frac"), "declaration")
+    events = Boundary("detector event", ("channel", "id", "inc"), "declaration")
     counts = {}
     for words in read_lines(folder, "tm.txt"):
         clock, channel, epoch = int(words[0]), int(words[1]), int(words[2])
         lane.advance(clock)
-        while arms and arms[0][0] < clock:
+        while arms and arms[0][0] < clock + ARM_TAKE:
             _, arm_channel, abort, length = arms.pop(0)
             if arm_channel in channels:
-                channels[arm_channel].arm(abort, length, headers.get(arm_channel, 0))
+                channels[arm_channel].post_arm(abort, length)
         enabled, now_epoch = config.state(channel, clock)
         if not enabled or now_epoch != epoch or channel not in channels:
             continue
-        found = channels[channel].output(lane.regs, bt.DET_FLOOR_RESET, int(words[3]),
-                                         int(words[4]), int(words[6]), int(words[7]))
-        if found is None:
+        item = {"epoch": epoch, "phase": int(words[3]), "sym": int(words[4]),
+                "tseq": int(words[5]), "i": int(words[6]), "q": int(words[7])}
+        found = channels[channel].output(tables, lane.regs, bt.DET_FLOOR_RESET, item)
+        if found is None or config.cut(clock, bt.SEED_LATENCY):
             continue
-        last_sym, phase = found
-        headers[channel] = (last_sym + 1) & 0xFFFF
         index = counts.get(channel, 0)
         counts[channel] = index + 1
-        where = "declaration %d, pick closed at clock %d" % (index, clock)
-        seeds.expect(channel, -1, (epoch, headers[channel], phase), where)
-        timing_seeds.expect(channel, -1, (phase,), where)
+        when = clock + bt.SEED_LATENCY
+        where = "declaration %d" % index
+        seeds.expect(channel, when, (epoch, found["hdr_sym"], found["half"], found["tseq"],
+                                     found["freq"], found["phase"], found["m2"], found["m4"],
+                                     STATION_TIME_BASE + when - 1, found["bseq"]), where)
+        timing_seeds.expect(channel, when, (found["half"], found["frac"]), where)
+        events.expect(channel, when, (channel, 0, 1), where)
     for words in read_lines(folder, "cs.txt"):
-        seeds.observe(int(words[1]), -1, (int(words[2]), int(words[3]), int(words[4])))
+        values = [int(w) for w in words]
+        seeds.observe(values[1], values[0], (values[2], values[3], values[4], values[5],
+                                             values[6], values[7], values[8], values[9],
+                                             values[10], values[11]))
     for words in read_lines(folder, "tseed.txt"):
-        timing_seeds.observe(int(words[1]), -1, (int(words[2]),))
-    return [seeds, timing_seeds]
+        timing_seeds.observe(int(words[1]), int(words[0]), (int(words[2]),
+                                                            bt.signed(int(words[3]), 8)))
+    for words in read_lines(folder, "dst.txt"):
+        global_channel = int(words[1])
+        events.observe(global_channel % CHANNELS if global_channel // CHANNELS == 0 else -1,
+                       int(words[0]), (global_channel, int(words[2]), int(words[3])))
+    return [seeds, timing_seeds, events]
 
 
 def check_detections(folder, config):
@@ -510,8 +530,7 @@ def main():
             print("      expected %s" % expected)
             print("      seen     %s" % seen)
         passed &= ok
-    print("  not compared: clocks, fractional timing, frequency, phase and moments of the "
-          "detector's seeds, carrier, header and soft path (no bit-true model yet)")
+    print("  not compared bit by bit: carrier, header and soft path (no bit-true model yet)")
     if passed:
         print("PASS rb_lane_tb %s" % name)
     else:
