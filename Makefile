@@ -42,7 +42,8 @@ SIM_CASES ?= one_burst_r12
 
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
 # simulator.
-LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_reconfig lane_reenable lane_reset
+LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
+	lane_reset
 LANE_SIM_CASES ?= $(LANE_CASES)
 KNOWN_FAIL ?= pm_wrap_r12 latency_1msym ring_hold lane_reenable
 

@@ -385,9 +385,10 @@ which a re-arm is taken, so the model takes a re-arm posted at clock t with the 
 output presented after clock t − 21, which gives the same output for any value from 1 to 24.
 Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
 transfer for ingest, 21 clocks after the ingest item for timing, 25 clocks after the timing item
-for the detector's seeds), and items in flight at a reset are not expected. Some checks need no model and compare no clocks. The detector's carrier seeds
-must carry burst sequence numbers from 0 in every enable, and each declaration must count once
-in ``DETECTED``. The header results (burst information) must carry the rate, message count,
+for the detector's seeds), and items in flight at a reset are not expected.
+
+Some checks need no model and compare no clocks. The detector's carrier seeds must carry burst
+sequence numbers from 0 in every enable, and each declaration must count once in ``DETECTED``. The header results (burst information) must carry the rate, message count,
 spare bit and burst sequence number of the case's bursts, in order within each enable. In a
 noiseless case every soft value written to the buffer must have the sign of its coded bit, and
 exactly the punctured bits must be erasures, at consecutive word addresses from the
@@ -398,17 +399,16 @@ For the first differing item of each boundary, the comparator prints the channel
 index within the channel (sample or interpolant), its clock and both values. The run passes
 only if every compared boundary matched and each carried at least its minimum number of items
 (by default 1,000 ingest items, 500 timing items, one seed and event of each kind, one
-declaration, one
-header result, one soft value in a noiseless case and one soft-buffer read; a case can change
-these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
+declaration, one header result, one soft value in a noiseless case and one soft-buffer read; a
+case can change these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
 line. The carrier and header boundaries are written but not yet compared bit by bit, and the
 comparator says so in every run.
 
 Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``
 object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs
 again from the register setup), ``tail_clocks``, ``min_items``, and ``drain`` (false leaves out
-the wait for a disabled channel to drain). ``dv/model/lanegen.py``
-writes them into ``build/lane/<case>``. ``make <case>.lane-verilator`` and ``make
+the wait for a disabled channel to drain). ``dv/model/lanegen.py`` writes them into
+``build/lane/<case>``. ``make <case>.lane-verilator`` and ``make
 <case>.lane-sim`` run one case and fail on a mismatch.
 
 .. list-table::
@@ -424,6 +424,9 @@ writes them into ``build/lane/<case>``. ``make <case>.lane-verilator`` and ``mak
    * - ``lane_noise``
      - four channels at Es/N0 6 dB with random carrier and clock offsets, and three samples
        for a channel of the other lane
+   * - ``lane_back_to_back``
+     - back-to-back rate-3/4 bursts with 16-symbol guards on two channels, and a burst without a
+       valid header and one with the reserved rate, each followed by a valid burst
    * - ``lane_reconfig``
      - a channel disabled in its burst, given another symbol rate and enabled again, while two
        others run
