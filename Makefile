@@ -28,6 +28,7 @@ TB_LINT_WAIVERS := dv/tb/rb_lint_tb.vlt
 SLANG_WAIVERS := dv/tb/rb_slang.f
 TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
 LANE_LIST := dv/tb/lane/rb_lane_tb.f
+LANE_LINT_WAIVERS := dv/tb/lane/rb_lane_lint.vlt
 LANE_BUILD := $(BUILD)/rb_lane_tb
 LANE_BIN := $(LANE_BUILD)/rb_lane_tb
 LANE_CASE_BUILD := $(BUILD)/lane
@@ -91,6 +92,12 @@ lint-tb:
 	@echo "lint: testbench in slang"
 	$(SLANG) --top rb_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) -f $(TB_SLANG_WAIVERS) \
 	  -f $(TB_LIST)
+	@echo "lint: lane testbench in Verilator"
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+	  $(LANE_LINT_WAIVERS) --top-module rb_lane_tb -f $(LANE_LIST)
+	@echo "lint: lane testbench in slang"
+	$(SLANG) --top rb_lane_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) \
+	  -f $(TB_SLANG_WAIVERS) -f $(LANE_LIST)
 
 # design check before synthesis
 

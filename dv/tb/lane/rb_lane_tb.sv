@@ -343,7 +343,7 @@ module rb_lane_tb;
           ok = 0;
           continue;
         end
-        words.pop_front();
+        void'(words.pop_front());
       end
       foreach (words[k]) op = k == 0 ? words[k] : {op, " ", words[k]};
       if (timed) begin
