@@ -398,16 +398,17 @@ address. A header result or soft word that never comes is caught only by the min
 For the first differing item of each boundary, the comparator prints the channel, the item's
 index within the channel (sample or interpolant), its clock and both values. The run passes
 only if every compared boundary matched and each carried at least its minimum number of items
-(by default 1,000 ingest items, 500 timing items, one seed and event of each kind, one
-declaration, one header result, one soft value in a noiseless case and one soft-buffer read; a
-case can change these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
+(1,000 ingest items and 500 timing items by default, and at least one item on every other
+boundary, lane errors included; a case can raise these with ``min_items``). A boundary without
+items therefore fails. The soft-value signs are compared in noiseless cases only. The comparator then prints ``PASS rb_lane_tb <case>`` as its last
 line. The carrier and header boundaries are written but not yet compared bit by bit, and the
 comparator says so in every run.
 
 Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``
 object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs
-again from the register setup), ``tail_clocks``, ``min_items``, and ``drain`` (false leaves out
-the wait for a disabled channel to drain). ``dv/model/lanegen.py`` writes them into
+again from the register setup), ``tail_clocks``, ``min_items``, ``drain`` (false leaves out the
+wait for a disabled channel to drain) and ``foreign_lines`` (lines before which a sample for a
+channel of the other lane is inserted, for orders without empty slots). ``dv/model/lanegen.py`` writes them into
 ``build/lane/<case>``. ``make <case>.lane-verilator`` and ``make
 <case>.lane-sim`` run one case and fail on a mismatch.
 
@@ -418,12 +419,12 @@ the wait for a disabled channel to drain). ``dv/model/lanegen.py`` writes them i
      - stimulus
    * - ``lane_rates``
      - noiseless bursts at 4, 3, 2 and 1 Msym/s on four channels with carrier offsets up to 0.9%
-       of the symbol rate and clock offsets up to 100 ppm, round-robin order
+       of the symbol rate and clock offsets up to 100 ppm, round-robin order. This and every
+       other case also carry two or three samples for a channel of the other lane
    * - ``lane_shuffled``
      - eight noiseless channels at 1.5 to 4 Msym/s in an order shuffled every period
    * - ``lane_noise``
-     - four channels at Es/N0 6 dB with random carrier and clock offsets, and three samples
-       for a channel of the other lane
+     - four channels at Es/N0 6 dB with random carrier and clock offsets
    * - ``lane_back_to_back``
      - back-to-back rate-3/4 bursts with 16-symbol guards on two channels, and a burst without a
        valid header and one with the reserved rate, each followed by a valid burst

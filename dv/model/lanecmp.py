@@ -27,10 +27,9 @@ STATION_TIME_BASE = 1 << 40
 ARM_TAKE = 21
 
 # fewest items a boundary must carry for the verdict
-DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "carrier_seed": 1, "timing_seed": 1,
-                     "detector_event": 1,
-                     "burst_sequence": 1, "detected_count": 1, "header_result": 1,
-                     "soft_signs": 1, "soft_read": 1}
+DEFAULT_MIN_ITEMS = {"ingest": 1000, "lane_error": 1, "timing": 500, "carrier_seed": 1,
+                     "timing_seed": 1, "detector_event": 1, "burst_sequence": 1,
+                     "detected_count": 1, "header_result": 1, "soft_signs": 1, "soft_read": 1}
 
 
 def read_lines(folder, name):
@@ -518,7 +517,7 @@ def main():
     for b in boundaries:
         ok = b.compare()
         total = sum(len(v) for v in b.seen.values())
-        need = minimum.get(b.name.replace(" ", "_"), 0)
+        need = max(1, minimum.get(b.name.replace(" ", "_"), 1))
         status = "match" if ok else "MISMATCH"
         if total < need:
             status += ", too few items (%d, at least %d)" % (total, need)

@@ -10,7 +10,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import rbgen  # noqa: E402
 
-LANE_KEYS = ("lines", "reset_line", "tail_clocks", "min_items", "drain")
+LANE_KEYS = ("lines", "reset_line", "tail_clocks", "min_items", "drain", "foreign_lines")
+FOREIGN_CHANNEL = 45
 
 
 def main():
@@ -36,6 +37,10 @@ def main():
     with open(path) as handle:
         lines = handle.read().splitlines()
     count = int(lane.get("lines", len(lines)))
+
+    # Insert samples for a channel of the other lane, for orders without empty slots.
+    for k, line in enumerate(sorted(lane.get("foreign_lines", []), reverse=True)):
+        lines.insert(int(line), "%d %d %d" % (FOREIGN_CHANNEL, 100 + k, -100 - k))
     with open(path, "w") as out:
         out.write("\n".join(lines[:count]) + "\n")
     print("  lane0.txt: %d of %d lines played" % (min(count, len(lines)), len(lines)))
