@@ -272,6 +272,8 @@ class TimingChannel:
         enabled = (self.on_time is not None and self.mid_out is not None
                    and self.on_time[2] == toggle and self.mid_out[2] == toggle)
         p = q = 0
+        if self.on_time is not None and self.on_time[2] != toggle:
+            self.integrator = 0
         if enabled:
             i_k, q_k, _ = self.on_time
             i_m, q_m, _ = self.mid_out
