@@ -378,7 +378,10 @@ and compares, item by item and bit by bit, every boundary it models.
 Each stage is checked in isolation: its model takes the RTL's own upstream items, so that a
 mismatch in one stage does not hide the next. The ingest model takes the accepted samples, the
 timing model takes the RTL's ingest items and the timing seeds that the detector posted, and the
-detector model takes the RTL's timing items and the re-arms of the header unit. The detector
+detector model takes the RTL's timing items and the re-arms of the header unit. The carrier
+model takes the RTL's timing items and carrier seeds and compares every field of the carrier's
+items except ``cr_count_o``, without clocks, because the section gives no output latency. The
+detector
 model uses the reset value of ``DET_FLOOR``. It compares every field of the carrier seeds,
 timing seeds and ``DETECTED`` events with their clocks. The section does not give the clock at
 which a re-arm is taken, so the model takes a re-arm posted at clock t with the channel's first
@@ -398,10 +401,11 @@ address. A header result or soft word that never comes is caught only by the min
 For the first differing item of each boundary, the comparator prints the channel, the item's
 index within the channel (sample or interpolant), its clock and both values. The run passes
 only if every compared boundary matched and each carried at least its minimum number of items
-(1,000 ingest items and 500 timing items by default, and at least one item on every other
+(1,000 ingest items, 500 timing items and 100 carrier items by default, and at least one item
+on every other
 boundary, lane errors included; a case can raise these with ``min_items``). A boundary without
 items therefore fails. The soft-value signs are compared in noiseless cases only. The comparator then prints ``PASS rb_lane_tb <case>`` as its last
-line. The carrier and header boundaries are written but not yet compared bit by bit, and the
+line. The header and soft-path boundary is written but not yet compared bit by bit, and the
 comparator says so in every run.
 
 Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``

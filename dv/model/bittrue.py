@@ -64,6 +64,7 @@ class Tables:
         self.det_atan = load_table("rb_det_tables.vh", "rb_det_atan")
         self.det_sine = load_table("rb_det_tables.vh", "rb_det_sine")
         self.det_tcorr = load_table("rb_det_tables.vh", "rb_det_tcorr")
+        self.car_sincos = load_table("rb_car_sincos.vh", "rb_car_sincos")
 
 
 # registers
@@ -477,3 +478,119 @@ class DetectorChannel:
                 "frac": self.frac, "tseq": item["tseq"] ^ 1, "freq": freq,
                 "phase": ((z + 8) >> 4) % (1 << 16), "m2": self.best["energy"] << 14,
                 "m4": self.best["m4"] << 12, "bseq": self.bursts}
+
+
+# carrier
+
+DELAY = 12
+LINE_PAIRS = 16
+FILL_MAX = 15
+POS_MAX = 8191
+MOMENT_PAIRS = 127
+REPORT_POSITIONS = (31, 127)
+
+
+def sat(value, width):
+    return clamp(value, -(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+class CarrierChannel:
+    def __init__(self):
+        self.held = (0, 0)
+        self.fill = 0
+        self.line = [None] * LINE_PAIRS
+        self.active = False
+        self.pos = 0
+        self.burst_tseq = 0
+        self.half = 0
+        self.theta = 0
+        self.freq = 0
+        self.lock_a = 0
+        self.lock_b = 0
+        self.m2 = 0
+        self.m4 = 0
+        self.count = 0
+        self.mailbox = None
+        self.store = None
+
+    def post_seed(self, seed):
+        self.mailbox = seed
+        self.store = (seed["time"], seed["freq"], seed["bseq"])
+
+    def item(self, tables, regs, item):
+        """One timing item; returns the processed pair's output or None."""
+        if item["phase"] == 0:
+            self.held = (item["i"], item["q"])
+            return None
+        n = item["sym"]
+        filled = self.fill
+        self.line[n % LINE_PAIRS] = (item["tseq"], self.held, (item["i"], item["q"]))
+        self.fill = min(self.fill + 1, FILL_MAX)
+
+        # seed mailbox
+        if self.mailbox is not None:
+            seed = self.mailbox
+            gap = (n - DELAY - seed["hdr_sym"]) & 0xFFFF
+            stale = seed["epoch"] != item["epoch"]
+            if stale or gap < 0x8000:
+                self.mailbox = None
+                if not stale and gap == 0 and filled >= DELAY:
+                    self.start(regs, seed)
+        if not self.active or filled < DELAY:
+            return None
+        return self.process(tables, regs, self.line[(n - DELAY) % LINE_PAIRS])
+
+    def clamp_limit(self, regs):
+        limit = bits(regs.car_loop, 31, 16)
+        return 0x7FFF if limit >> 15 else limit
+
+    def start(self, regs, seed):
+        limit = self.clamp_limit(regs)
+        self.active = True
+        self.pos = -1
+        self.burst_tseq = seed["tseq"]
+        self.half = seed["half"]
+        self.theta = seed["phase"] << 16
+        self.freq = clamp(signed(seed["freq"], 16), -limit, limit) << 16
+        self.lock_a = self.lock_b = 0
+        self.m2 = self.m4 = self.count = 0
+
+    def process(self, tables, regs, pair):
+        self.pos = min(self.pos + 1, POS_MAX)
+        tseq, on_time, mid = pair
+        seeded = tseq == self.burst_tseq
+        i, q = on_time if seeded or not self.half else mid
+
+        # rotation
+        index = ((self.theta >> 22) + ((self.theta >> 21) & 1)) % 1024
+        entry = tables.car_sincos[index & 0xFF]
+        c, s = signed(entry >> 12, 12), signed(entry & 0xFFF, 12)
+        c, s = ((c, s), (-s, c), (-c, -s), (s, -c))[index >> 8]
+        i_rot = (i * c + q * s + 1024) >> 11
+        q_rot = (q * c - i * s + 1024) >> 11
+
+        # loop
+        error = q_rot if i_rot >= 0 else -q_rot
+        kp = bits(regs.car_loop, 4, 0)
+        ki = bits(regs.car_loop, 12, 8)
+        limit = self.clamp_limit(regs) << 16
+        self.theta = (self.theta + self.freq + ((error << 16) >> kp)) % ONE
+        self.freq = clamp(self.freq + ((error << 16) >> ki), -limit, limit)
+
+        # lock
+        self.lock_a = self.lock_a - (self.lock_a >> 6) + i_rot * i_rot - q_rot * q_rot
+        self.lock_b = self.lock_b - (self.lock_b >> 6) + i_rot * i_rot + q_rot * q_rot
+        lock = int(self.lock_a >= 0 and (self.lock_a << 16) >= regs.lock_thr * self.lock_b)
+
+        # moments
+        if seeded and self.pos <= MOMENT_PAIRS:
+            power = i * i + q * q
+            self.m2 += power
+            self.m4 += (power >> 4) ** 2
+            self.count += 1
+        report = self.pos in REPORT_POSITIONS
+        time, freq, bseq = self.store if self.pos == 31 else (0, 0, 0)
+        return {"pos": self.pos, "soft": sat(i_rot, 12), "lock": lock,
+                "m2": self.m2 if report else 0, "m4": self.m4 if report else 0,
+                "count": self.count if report else 0, "time": time, "freq": signed(freq, 16),
+                "bseq": bseq}

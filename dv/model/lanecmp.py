@@ -26,9 +26,12 @@ STATION_TIME_BASE = 1 << 40
 # take for a channel whose outputs are at least 32 clocks apart.
 ARM_TAKE = 21
 
+# A reset this soon after a mid item may catch its carrier output in flight.
+CARRIER_CUT = 64
+
 # fewest items a boundary must carry for the verdict
 DEFAULT_MIN_ITEMS = {"ingest": 1000, "lane_error": 1, "timing": 500, "carrier_seed": 1,
-                     "timing_seed": 1, "detector_event": 1, "burst_sequence": 1,
+                     "timing_seed": 1, "detector_event": 1, "carrier": 100, "burst_sequence": 1,
                      "detected_count": 1, "header_result": 1, "soft_signs": 1, "soft_read": 1}
 
 
@@ -341,6 +344,58 @@ def check_detector(folder, config):
     return [seeds, timing_seeds, events]
 
 
+def check_carrier(folder, config):
+    """Carrier: the model takes the RTL's timing items and carrier seeds. The section gives no
+    output latency, so clocks are not compared."""
+    tables = bt.Tables()
+    lane = Lane(config)
+    channels = {}
+
+    def on_event(kind, channel, clock):
+        if kind == "start":
+            channels[channel] = bt.CarrierChannel()
+        else:
+            channels.clear()
+
+    lane.on_event = on_event
+    seeds = []
+    for words in read_lines(folder, "cs.txt"):
+        values = [int(w) for w in words]
+        seeds.append((values[0], values[1], {"epoch": values[2], "hdr_sym": values[3],
+                                             "half": values[4], "tseq": values[5],
+                                             "freq": values[6] & 0xFFFF, "phase": values[7],
+                                             "time": values[10], "bseq": values[11]}))
+    items = Boundary("carrier", ("epoch", "pos", "soft", "lock", "m2", "m4", "time", "freq",
+                                 "bseq"), "pair")
+    counts = {}
+    for words in read_lines(folder, "tm.txt"):
+        clock, channel, epoch = int(words[0]), int(words[1]), int(words[2])
+        lane.advance(clock)
+        while seeds and seeds[0][0] < clock:
+            post, seed_channel, seed = seeds.pop(0)
+            enabled, now_epoch = config.state(seed_channel, post)
+            if seed_channel in channels and enabled and now_epoch == seed["epoch"]:
+                channels[seed_channel].post_seed(seed)
+        enabled, now_epoch = config.state(channel, clock)
+        if not enabled or now_epoch != epoch or channel not in channels:
+            continue
+        item = {"epoch": epoch, "phase": int(words[3]), "sym": int(words[4]),
+                "tseq": int(words[5]), "i": int(words[6]), "q": int(words[7])}
+        out = channels[channel].item(tables, lane.regs, item)
+        if out is None or config.cut(clock, CARRIER_CUT):
+            continue
+        index = counts.get(channel, 0)
+        counts[channel] = index + 1
+        items.expect(channel, -1, (epoch, out["pos"], out["soft"], out["lock"], out["m2"],
+                                   out["m4"], out["time"], out["freq"], out["bseq"]),
+                     "pair %d, symbol %d, mid item at clock %d" % (index, item["sym"] - 12,
+                                                                    clock))
+    for words in read_lines(folder, "cr.txt"):
+        values = [int(w) for w in words]
+        items.observe(values[1], -1, tuple(values[2:4]) + (values[4],) + tuple(values[5:11]))
+    return [items]
+
+
 def check_detections(folder, config):
     """Detector events against the interface specification: burst sequence numbers count from 0
     in every enable, and each declaration counts once in DETECTED. The clocks are not compared."""
@@ -505,6 +560,8 @@ def main():
     boundaries += check_timing(args.run, config)
     print("lanecmp: detector")
     boundaries += check_detector(args.run, config)
+    print("lanecmp: carrier")
+    boundaries += check_carrier(args.run, config)
     print("lanecmp: detector events")
     boundaries += check_detections(args.run, config)
     print("lanecmp: header results and soft signs")
@@ -529,7 +586,7 @@ def main():
             print("      expected %s" % expected)
             print("      seen     %s" % seen)
         passed &= ok
-    print("  not compared bit by bit: carrier, header and soft path (no bit-true model yet)")
+    print("  not compared bit by bit: header and soft path (no bit-true model yet)")
     if passed:
         print("PASS rb_lane_tb %s" % name)
     else:
