@@ -381,7 +381,11 @@ timing model takes the RTL's ingest items and the timing seeds that the detector
 detector model takes the RTL's timing items and the re-arms of the header unit. The carrier
 model takes the RTL's timing items and carrier seeds and compares every field of the carrier's
 items except ``cr_count_o``, without clocks, because the section gives no output latency. The
-detector
+header model takes the RTL's carrier items and the decoder model's free pointers, and compares
+the soft words with their addresses, the tickets, the descriptors and aborts as one stream, the
+re-arms and statistics events as one stream, and the burst information, each in order within a
+channel and without clocks. The lane's ports do not show the carrier's K, so the header model
+takes K from the carrier model at the same item. The detector
 model uses the reset value of ``DET_FLOOR``. It compares every field of the carrier seeds,
 timing seeds and ``DETECTED`` events with their clocks. The section does not give the clock at
 which a re-arm is taken, so the model takes a re-arm posted at clock t with the channel's first
@@ -399,14 +403,13 @@ descriptor's start. Every word the decoder model reads must be the last word wri
 address. A header result or soft word that never comes is caught only by the minimum counts.
 
 For the first differing item of each boundary, the comparator prints the channel, the item's
-index within the channel (sample or interpolant), its clock and both values. The run passes
-only if every compared boundary matched and each carried at least its minimum number of items
-(1,000 ingest items, 500 timing items and 100 carrier items by default, and at least one item
-on every other
-boundary, lane errors included; a case can raise these with ``min_items``). A boundary without
-items therefore fails. The soft-value signs are compared in noiseless cases only. The comparator then prints ``PASS rb_lane_tb <case>`` as its last
-line. The header and soft-path boundary is written but not yet compared bit by bit, and the
-comparator says so in every run.
+index within the channel (sample, interpolant, declaration, pair or event), its clock where
+compared and both values. The run passes only if every compared boundary matched and each
+carried at least its minimum number of items (1,000 ingest items, 500 timing items, 100 carrier
+items and 100 soft words by default, and at least one item on every other boundary, lane errors
+included; a case can raise these with ``min_items``). A boundary without items therefore fails.
+The soft-value signs are compared in noiseless cases only. The comparator then prints ``PASS
+rb_lane_tb <case>`` as its last line.
 
 Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``
 object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs

@@ -594,3 +594,227 @@ class CarrierChannel:
                 "m2": self.m2 if report else 0, "m4": self.m4 if report else 0,
                 "count": self.count if report else 0, "time": time, "freq": signed(freq, 16),
                 "bseq": bseq}
+
+
+# header and soft path
+
+LOG_POINTS = [round(65536 * __import__("math").log2(1 + i / 256)) for i in range(257)]
+EXP_POINTS = [round(65536 * 2 ** (i / 256)) for i in range(257)]
+SNR_LOW = -2560
+SNR_HIGH = 5120
+BUF_PTR = 2048
+BUF_STEPS = 1024
+CHUNK = 256
+TICKET_STEP = 319
+TICKET_MARGIN = 193
+ST_NO_HEADER = 1
+ST_RESERVED = 2
+ST_OVERFLOW = 8
+ST_LOCK_LOSS = 9
+
+
+def hdr_log2(x):
+    if x <= 1:
+        return 0
+    e = x.bit_length() - 1
+    t = ((x << 16) >> e) - (1 << 16) if e <= 16 else (x >> (e - 16)) - (1 << 16)
+    i, j = t >> 8, t & 0xFF
+    return (e << 16) + LOG_POINTS[i] + ((LOG_POINTS[i + 1] - LOG_POINTS[i]) * j >> 8)
+
+
+def hdr_exp2(u):
+    i, j = u >> 8, u & 0xFF
+    return EXP_POINTS[i] + ((EXP_POINTS[i + 1] - EXP_POINTS[i]) * j >> 8)
+
+
+def snr_estimate(m2, m4, count, header_set):
+    """(G, mant, shift) of one moment set."""
+    x = max(2 * m2 * m2 - 256 * count * m4, 0)
+    level = hdr_log2(x)
+    r = level >> 17
+    u = (level >> 1) & 0xFFFF
+    value = hdr_exp2(u)
+    s0 = value << (r - 16) if r >= 16 else value >> (16 - r)
+    signal = max(s0, m2 >> 2 if header_set else m2 >> 4)
+    floor_n = 1 if m2 < 1024 else m2 >> 10
+    noise = max(m2 - signal, floor_n)
+    ls, ln, lk = hdr_log2(signal), hdr_log2(noise), hdr_log2(count)
+    g = clamp(((ls - ln) * 12330) >> 20, SNR_LOW, SNR_HIGH)
+    a_log = (1 << 17) + ((ls + lk) >> 1) - ln
+    a = a_log >> 16
+    m = hdr_exp2(a_log & 0xFFFF)
+    if 7 - a < 0:
+        mant, shift = 255, 0
+    else:
+        mant = (m + 256) >> 9
+        mant = 255 if mant == 256 else mant
+        shift = min(7 - a, 38)
+    return g, mant, shift
+
+
+def hadamard(values):
+    w = list(values)
+    h = 1
+    while h < len(w):
+        for start in range(0, len(w), 2 * h):
+            for k in range(start, start + h):
+                w[k], w[k + h] = w[k] + w[k + h], w[k] - w[k + h]
+        h *= 2
+    return w
+
+
+def punct_pattern(regs, rate):
+    if rate == 0:
+        return 1, 0x3
+    word = regs.punct23 if rate == 1 else regs.punct34
+    period = bits(word, 19, 16)
+    period = 1 if period == 0 else min(period, 8)
+    return period, bits(word, 15, 0)
+
+
+def payload_symbols(regs, rate, count):
+    steps = CHUNK * count + 6
+    if rate == 0:
+        return 2 * steps
+    period, mask = punct_pattern(regs, rate)
+
+    def kept(n):
+        return bin(mask & ((1 << (2 * n)) - 1)).count("1")
+
+    return (steps // period) * kept(period) + kept(steps % period)
+
+
+def quantize(x, mant, shift):
+    h = 0 if shift == 0 else 1 << (shift - 1)
+    v = min(7, (abs(x) * mant + h) >> shift)
+    return -v if x < 0 else v
+
+
+class HeaderChannel:
+    def __init__(self, channel):
+        self.channel = channel
+        self.state = "idle"
+        self.values = [0] * 32
+        self.energy = 0
+        self.result = None
+        self.word_ptr = 0
+        self.free = 0
+        self.tag = 0
+        self.info = None
+
+    def take_free(self, pointer):
+        if ((4 * self.word_ptr - pointer) % BUF_PTR) <= BUF_STEPS:
+            self.free = pointer
+
+    def item(self, regs, item, events):
+        p, x = item["pos"], item["soft"]
+        if p == 0:
+            if self.state == "payload" or (self.state == "wait" and self.result["valid"]):
+                self.abort(events)
+            self.values[0] = x
+            self.energy = x * x
+            self.state = "header"
+            self.burst = {"time": 0, "freq": 0, "bseq": 0}
+            return
+        if self.state == "header" and 1 <= p <= 31:
+            self.values[p] = x
+            self.energy += x * x
+            if p == 31:
+                self.burst = {"time": item["time"], "freq": item["freq"], "bseq": item["bseq"]}
+                self.launch(regs, item, events)
+                self.state = "wait"
+            return
+        if self.state == "wait":
+            if p == 32 and self.result["valid"]:
+                self.state = "payload"
+                self.begin_payload(regs)
+                self.payload(regs, item, events)
+            else:
+                if self.result["valid"]:
+                    self.abort(events)
+                self.state = "idle"
+            return
+        if self.state == "payload":
+            self.payload(regs, item, events)
+
+    def launch(self, regs, item, events):
+        w = hadamard(self.values)
+        best = max(range(32), key=lambda v: (abs(w[v]), -v))
+        c = abs(w[best])
+        passed = self.energy != 0 and 8 * c * c >= bits(regs.hdr_thr, 7, 0) * self.energy
+        rate, count = best & 3, (best >> 2) + 1
+        valid = passed and rate != 3
+        _, mant, shift = snr_estimate(item["m2"], item["m4"], item["count"], True)
+        self.result = {"valid": valid, "rate": rate, "count": count, "spare": int(w[best] < 0),
+                       "mant": mant, "shift": shift}
+        if valid:
+            length = payload_symbols(regs, rate, count)
+            events["bd"].append((self.tag, 4 * self.word_ptr % BUF_PTR, count - 1))
+            events["arm"].append((0, length))
+            self.result["tag"] = self.tag
+            self.result["length"] = length
+            self.tag = (self.tag + 1) & 0xF
+        else:
+            events["arm"].append((1, 0))
+            events["st"].append((self.channel, ST_NO_HEADER if not passed else ST_RESERVED))
+
+    def begin_payload(self, regs):
+        period, mask = punct_pattern(regs, self.result["rate"])
+        self.period, self.mask = period, mask
+        self.step = 0
+        self.phase = 0
+        self.half = 0 if mask & 1 else 1
+        self.word = 0
+        self.left = self.result["length"]
+        self.first_lock = None
+        self.lost = False
+        self.steps = CHUNK * self.result["count"] + 6
+
+    def payload(self, regs, item, events):
+        r = self.result
+        if self.first_lock is None:
+            self.first_lock = item["lock"]
+        if not item["lock"]:
+            self.lost = True
+        if item["pos"] == 127:
+            self.record_snr, _, _ = snr_estimate(item["m2"], item["m4"], item["count"], False)
+        if item["pos"] == 128:
+            events["bi"].append((r["tag"], self.burst["time"], self.burst["freq"], self.record_snr,
+                                 self.first_lock, r["spare"], r["rate"], r["count"] - 1,
+                                 self.burst["bseq"]))
+        v = quantize(item["soft"], r["mant"], r["shift"])
+        self.word |= (v & 0xF) << (8 * (self.step % 4) + 4 * self.half)
+        self.left -= 1
+        complete = self.half == 1 or not (self.mask >> (2 * self.phase + 1)) & 1
+        completed = None
+        if complete:
+            completed = self.step
+            self.step += 1
+            self.phase = (self.phase + 1) % self.period
+            self.half = 0 if (self.mask >> (2 * self.phase)) & 1 else 1
+        else:
+            self.half = 1
+        last = self.left == 0
+        if (completed is not None and completed % 4 == 3) or last:
+            fill = (4 * self.word_ptr + 4 - self.free) % BUF_PTR
+            if fill > BUF_STEPS:
+                self.abort(events)
+                events["arm"].append((1, 0))
+                events["st"].append((self.channel, ST_OVERFLOW))
+                self.state = "idle"
+                return
+            events["wr"].append((self.word_ptr & 0xFF, self.word))
+            self.word_ptr = (self.word_ptr + 1) & 0x1FF
+            self.word = 0
+            if completed is not None and (completed - TICKET_STEP) % CHUNK == 0 \
+                    and completed >= TICKET_STEP and completed + TICKET_MARGIN <= CHUNK * r["count"]:
+                events["tk"].append((r["tag"], 0))
+            if last:
+                events["tk"].append((r["tag"], 1))
+        if last:
+            if self.lost:
+                events["st"].append((self.channel, ST_LOCK_LOSS))
+            self.state = "idle"
+
+    def abort(self, events):
+        events["ab"].append((self.result["tag"], 4 * self.word_ptr % BUF_PTR))

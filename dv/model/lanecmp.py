@@ -31,7 +31,8 @@ CARRIER_CUT = 64
 
 # fewest items a boundary must carry for the verdict
 DEFAULT_MIN_ITEMS = {"ingest": 1000, "lane_error": 1, "timing": 500, "carrier_seed": 1,
-                     "timing_seed": 1, "detector_event": 1, "carrier": 100, "burst_sequence": 1,
+                     "timing_seed": 1, "detector_event": 1, "carrier": 100, "soft_word": 100,
+                     "burst_sequence": 1,
                      "detected_count": 1, "header_result": 1, "soft_signs": 1, "soft_read": 1}
 
 
@@ -367,6 +368,7 @@ def check_carrier(folder, config):
                                              "time": values[10], "bseq": values[11]}))
     items = Boundary("carrier", ("epoch", "pos", "soft", "lock", "m2", "m4", "time", "freq",
                                  "bseq"), "pair")
+    items.counts = {}
     counts = {}
     for words in read_lines(folder, "tm.txt"):
         clock, channel, epoch = int(words[0]), int(words[1]), int(words[2])
@@ -386,6 +388,7 @@ def check_carrier(folder, config):
             continue
         index = counts.get(channel, 0)
         counts[channel] = index + 1
+        items.counts.setdefault(channel, []).append(out["count"])
         items.expect(channel, -1, (epoch, out["pos"], out["soft"], out["lock"], out["m2"],
                                    out["m4"], out["time"], out["freq"], out["bseq"]),
                      "pair %d, symbol %d, mid item at clock %d" % (index, item["sym"] - 12,
@@ -394,6 +397,92 @@ def check_carrier(folder, config):
         values = [int(w) for w in words]
         items.observe(values[1], -1, tuple(values[2:4]) + (values[4],) + tuple(values[5:11]))
     return [items]
+
+
+# Header outputs by boundary: descriptors and aborts to the decoder form one stream, and so do
+# the detector re-arms and the statistics events, each in order within a channel.
+HEADER_OUTPUTS = (("wr", "soft word", ("address", "data")),
+                  ("tk", "ticket", ("tag", "final")),
+                  ("bd", "descriptor or abort", ("kind", "tag", "start", "count")),
+                  ("arm", "re-arm or event", ("kind", "abort or channel", "length or id")),
+                  ("bi", "burst information", ("tag", "time", "freq", "snr", "lock", "spare",
+                                               "rate", "count", "bseq")))
+HEADER_STREAM = {"wr": "wr", "tk": "tk", "bd": "bd", "ab": "bd", "arm": "arm", "st": "arm",
+                 "bi": "bi"}
+# order of outputs of one channel in one clock
+HEADER_ORDER = {"bd": 0, "ab": 1, "arm": 2, "st": 3, "wr": 4, "tk": 5, "bi": 6}
+
+
+def check_header(folder, config, carrier):
+    """Header and soft path: the model takes the RTL's carrier items and the free pointers. The
+    carrier does not show K on its ports here, so K comes from the carrier model at the same
+    item. Clocks are not compared."""
+    lane = Lane(config)
+    channels = {}
+
+    def on_event(kind, channel, clock):
+        if kind == "start":
+            channels[channel] = bt.HeaderChannel(channel)
+        else:
+            channels.clear()
+
+    lane.on_event = on_event
+    frees = [(int(w[0]), int(w[2]), int(w[3])) for w in read_lines(folder, "sp_buf.txt")
+             if w[1] == "free"]
+    boundaries = {key: Boundary(name, fields, "event") for key, name, fields in HEADER_OUTPUTS}
+    index = {}
+    for words in read_lines(folder, "cr.txt"):
+        values = [int(w) for w in words]
+        clock, channel, epoch = values[0], values[1], values[2]
+        lane.advance(clock)
+        while frees and frees[0][0] < clock:
+            _, free_channel, pointer = frees.pop(0)
+            if free_channel in channels:
+                channels[free_channel].take_free(pointer)
+        k = index.get(channel, 0)
+        index[channel] = k + 1
+        enabled, now_epoch = config.state(channel, clock)
+        if not enabled or now_epoch != epoch or channel not in channels:
+            continue
+        model_counts = carrier.counts.get(channel, [])
+        item = {"pos": values[3], "soft": values[4], "lock": values[5], "m2": values[6],
+                "m4": values[7], "time": values[8], "freq": values[9], "bseq": values[10],
+                "count": model_counts[k] if k < len(model_counts) else 0}
+        events = {key: [] for key in HEADER_STREAM}
+        channels[channel].item(lane.regs, item, events)
+        if config.cut(clock, CARRIER_CUT):
+            continue
+        for key in sorted(events, key=lambda name: HEADER_ORDER[name]):
+            for entry in events[key]:
+                stream = HEADER_STREAM[key]
+                if stream in ("bd", "arm"):
+                    entry = (key,) + tuple(entry) + (0,) * (3 - len(entry))
+                boundaries[stream].expect(channel, -1, entry, "carrier item %d at clock %d"
+                                          % (k, clock))
+    seen = []
+    for words in read_lines(folder, "wr.txt"):
+        seen.append((int(words[0]), "wr", int(words[1]), (int(words[2]), int(words[3], 16))))
+    for words in read_lines(folder, "sp_buf.txt"):
+        if words[1] in ("bd", "ab", "tk"):
+            seen.append((int(words[0]), words[1], int(words[2]),
+                         tuple(int(w) for w in words[3:])))
+    for words in read_lines(folder, "arm.txt"):
+        seen.append((int(words[0]), "arm", int(words[1]), (int(words[2]), int(words[3]))))
+    for words in read_lines(folder, "bi.txt"):
+        values = [int(w) for w in words]
+        seen.append((values[0], "bi", values[1], tuple(values[2:])))
+    for words in read_lines(folder, "sp_st.txt"):
+        if words[1] == "st":
+            global_channel = int(words[2])
+            seen.append((int(words[0]), "st", global_channel % CHANNELS,
+                         (global_channel, int(words[3]))))
+    seen.sort(key=lambda entry: (entry[0], HEADER_ORDER[entry[1]]))
+    for clock, key, channel, values in seen:
+        stream = HEADER_STREAM[key]
+        if stream in ("bd", "arm"):
+            values = (key,) + tuple(values) + (0,) * (3 - len(values))
+        boundaries[stream].observe(channel, -1, values)
+    return [boundaries[key] for key, _, _ in HEADER_OUTPUTS]
 
 
 def check_detections(folder, config):
@@ -561,7 +650,10 @@ def main():
     print("lanecmp: detector")
     boundaries += check_detector(args.run, config)
     print("lanecmp: carrier")
-    boundaries += check_carrier(args.run, config)
+    carrier = check_carrier(args.run, config)
+    boundaries += carrier
+    print("lanecmp: header and soft path")
+    boundaries += check_header(args.run, config, carrier[0])
     print("lanecmp: detector events")
     boundaries += check_detections(args.run, config)
     print("lanecmp: header results and soft signs")
@@ -586,7 +678,7 @@ def main():
             print("      expected %s" % expected)
             print("      seen     %s" % seen)
         passed &= ok
-    print("  not compared bit by bit: header and soft path (no bit-true model yet)")
+    print("  clocks not compared: carrier, header and soft path (the section gives no latency)")
     if passed:
         print("PASS rb_lane_tb %s" % name)
     else:
