@@ -392,7 +392,9 @@ which a re-arm is taken, so the model takes a re-arm posted at clock t with the 
 output presented after clock t − 21, which gives the same output for any value from 1 to 24.
 Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
 transfer for ingest, 21 clocks after the ingest item for timing, 25 clocks after the timing item
-for the detector's seeds), and items in flight at a reset are not expected.
+for the detector's seeds), and items in flight at a reset are not expected. Where the section
+gives no latency (carrier, header and soft path), the outputs of an item presented within 64
+clocks before a reset may be missing.
 
 Some checks need no model and compare no clocks. The detector's carrier seeds must carry burst
 sequence numbers from 0 in every enable, and each declaration must count once in ``DETECTED``. The header results (burst information) must carry the rate, message count,

@@ -26,7 +26,8 @@ STATION_TIME_BASE = 1 << 40
 # take for a channel whose outputs are at least 32 clocks apart.
 ARM_TAKE = 21
 
-# A reset this soon after a mid item may catch its carrier output in flight.
+# The carrier and header outputs of an item this close before a reset may be lost, so they are
+# optional.
 CARRIER_CUT = 64
 
 # fewest items a boundary must carry for the verdict
@@ -154,36 +155,45 @@ class Boundary:
         self.compared = 0
         self.first = None
 
-    def expect(self, channel, clock, values, where):
-        self.expected.setdefault(channel, []).append((clock, tuple(values), where))
+    def expect(self, channel, clock, values, where, optional=False):
+        self.expected.setdefault(channel, []).append((clock, tuple(values), where, optional))
 
     def observe(self, channel, clock, values):
         self.seen.setdefault(channel, []).append((clock, tuple(values)))
 
     def compare(self):
+        """Compare in order. An optional expected item (one whose output may have been lost at
+        a reset) is passed over when the next item seen differs from it."""
         mismatches = []
         for channel in sorted(set(self.expected) | set(self.seen)):
             expected = self.expected.get(channel, [])
             seen = self.seen.get(channel, [])
-            for k in range(max(len(expected), len(seen))):
-                if k >= len(expected) or k >= len(seen):
+            k = m = 0
+            while k < len(expected) or m < len(seen):
+                if k < len(expected) and expected[k][3] and (
+                        m >= len(seen) or (expected[k][0], expected[k][1]) != seen[m]):
+                    k += 1
+                    continue
+                if k >= len(expected) or m >= len(seen):
                     if k < len(expected):
-                        clock, values, where = expected[k]
-                        mismatches.append((clock, channel, k, where, "clock %d %s" % (
+                        clock, values, where, _ = expected[k]
+                        mismatches.append((clock, channel, m, where, "clock %d %s" % (
                             clock, self.show(values)), "nothing"))
                     else:
-                        clock, values = seen[k]
-                        mismatches.append((clock, channel, k, "-", "nothing", "clock %d %s" % (
+                        clock, values = seen[m]
+                        mismatches.append((clock, channel, m, "-", "nothing", "clock %d %s" % (
                             clock, self.show(values))))
                     break
-                e_clock, e_values, where = expected[k]
-                s_clock, s_values = seen[k]
+                e_clock, e_values, where, _ = expected[k]
+                s_clock, s_values = seen[m]
                 self.compared += 1
                 if e_clock != s_clock or e_values != s_values:
-                    mismatches.append((s_clock, channel, k, where,
+                    mismatches.append((s_clock, channel, m, where,
                                        "clock %d %s" % (e_clock, self.show(e_values)),
                                        "clock %d %s" % (s_clock, self.show(s_values))))
                     break
+                k += 1
+                m += 1
         if mismatches:
             mismatches.sort()
             self.first = mismatches
@@ -384,7 +394,7 @@ def check_carrier(folder, config):
         item = {"epoch": epoch, "phase": int(words[3]), "sym": int(words[4]),
                 "tseq": int(words[5]), "i": int(words[6]), "q": int(words[7])}
         out = channels[channel].item(tables, lane.regs, item)
-        if out is None or config.cut(clock, CARRIER_CUT):
+        if out is None:
             continue
         index = counts.get(channel, 0)
         counts[channel] = index + 1
@@ -392,7 +402,8 @@ def check_carrier(folder, config):
         items.expect(channel, -1, (epoch, out["pos"], out["soft"], out["lock"], out["m2"],
                                    out["m4"], out["time"], out["freq"], out["bseq"]),
                      "pair %d, symbol %d, mid item at clock %d" % (index, item["sym"] - 12,
-                                                                    clock))
+                                                                    clock),
+                     config.cut(clock, CARRIER_CUT))
     for words in read_lines(folder, "cr.txt"):
         values = [int(w) for w in words]
         items.observe(values[1], -1, tuple(values[2:4]) + (values[4],) + tuple(values[5:11]))
@@ -450,15 +461,14 @@ def check_header(folder, config, carrier):
                 "count": model_counts[k] if k < len(model_counts) else 0}
         events = {key: [] for key in HEADER_STREAM}
         channels[channel].item(lane.regs, item, events)
-        if config.cut(clock, CARRIER_CUT):
-            continue
+        near_reset = config.cut(clock, CARRIER_CUT)
         for key in sorted(events, key=lambda name: HEADER_ORDER[name]):
             for entry in events[key]:
                 stream = HEADER_STREAM[key]
                 if stream in ("bd", "arm"):
                     entry = (key,) + tuple(entry) + (0,) * (3 - len(entry))
                 boundaries[stream].expect(channel, -1, entry, "carrier item %d at clock %d"
-                                          % (k, clock))
+                                          % (k, clock), near_reset)
     seen = []
     for words in read_lines(folder, "wr.txt"):
         seen.append((int(words[0]), "wr", int(words[1]), (int(words[2]), int(words[3], 16))))
