@@ -376,33 +376,48 @@ and compares, item by item and bit by bit, every boundary it models.
      - every change of the configuration and of the reset, in the clock in which the lane sees it
 
 Each stage is checked in isolation: its model takes the RTL's own upstream items, so that a
-mismatch in one stage does not hide the next. The ingest model takes the accepted samples, the
-timing model takes the RTL's ingest items and the timing seeds that the detector posted, and the
-detector model takes the RTL's timing items and the re-arms of the header unit. The carrier
-model takes the RTL's timing items and carrier seeds and compares every field of the carrier's
-items except ``cr_count_o``, without clocks, because the section gives no output latency. The
-header model takes the RTL's carrier items and the decoder model's free pointers, and compares
-the soft words with their addresses, the tickets, the descriptors and aborts as one stream, the
-re-arms and statistics events as one stream, and the burst information, each in order within a
-channel and without clocks. The lane's ports do not show the carrier's K, so the header model
-takes K from the carrier model at the same item. The detector
-model uses the reset value of ``DET_FLOOR``. It compares every field of the carrier seeds,
-timing seeds and ``DETECTED`` events with their clocks. The section does not give the clock at
-which a re-arm is taken, so the model takes a re-arm posted at clock t with the channel's first
-output presented after clock t − 21, which gives the same output for any value from 1 to 24.
-Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
-transfer for ingest, 21 clocks after the ingest item for timing, 25 clocks after the timing item
-for the detector's seeds), and items in flight at a reset are not expected. Where the section
-gives no latency (carrier, header and soft path), the outputs of an item presented within 64
-clocks before a reset may be missing.
+mismatch in one stage does not hide the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - model input from the run
+     - compared
+   * - ingest
+     - accepted samples
+     - every item and lane error, with its clock (six clocks after the transfer)
+   * - timing
+     - ingest items, timing seeds
+     - every item, with its clock (21 clocks after the ingest item)
+   * - detector
+     - timing items, re-arms
+     - every field of the carrier seeds, timing seeds and ``DETECTED`` events, with their clock
+       (25 clocks after the timing item)
+   * - carrier
+     - timing items, carrier seeds
+     - every field of every item except ``cr_count_o``, without clocks
+   * - header and soft path
+     - carrier items, free pointers
+     - soft words with their addresses, tickets, descriptors and aborts as one stream, re-arms
+       and statistics events as one stream, and burst information, without clocks
+
+Streams are compared in order within each channel. Items in flight at a reset are not expected.
+The section gives no latency for the carrier and header units, so their clocks are not compared,
+and the outputs of an item presented within 64 clocks before a reset may be missing. The lane's
+ports do not show the carrier's K, so the header model takes K from the carrier model at the same
+item. The detector model uses the reset value of ``DET_FLOOR``. The section does not give the
+clock at which the detector takes a re-arm, so the model takes a re-arm posted at clock t with the
+channel's first output presented after clock t − 21, which gives the same output for any value
+from 1 to 24.
 
 Some checks need no model and compare no clocks. The detector's carrier seeds must carry burst
-sequence numbers from 0 in every enable, and each declaration must count once in ``DETECTED``. The header results (burst information) must carry the rate, message count,
-spare bit and burst sequence number of the case's bursts, in order within each enable. In a
-noiseless case every soft value written to the buffer must have the sign of its coded bit, and
-exactly the punctured bits must be erasures, at consecutive word addresses from the
-descriptor's start. Every word the decoder model reads must be the last word written to its
-address. A header result or soft word that never comes is caught only by the minimum counts.
+sequence numbers from 0 in every enable, and each declaration must count once in ``DETECTED``.
+The burst information must carry the rate, message count, spare bit and burst sequence number of
+the case's bursts, in order within each enable. In a noiseless case every soft value written to
+the buffer must have the sign of its coded bit, and exactly the punctured bits must be erasures,
+at consecutive word addresses from the descriptor's start. Every word the decoder model reads
+must be the last word written to its address.
 
 For the first differing item of each boundary, the comparator prints the channel, the item's
 index within the channel (sample, interpolant, declaration, pair or event), its clock where
@@ -417,9 +432,9 @@ Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``,
 object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs
 again from the register setup), ``tail_clocks``, ``min_items``, ``drain`` (false leaves out the
 wait for a disabled channel to drain) and ``foreign_lines`` (lines before which a sample for a
-channel of the other lane is inserted, for orders without empty slots). ``dv/model/lanegen.py`` writes them into
-``build/lane/<case>``. ``make <case>.lane-verilator`` and ``make
-<case>.lane-sim`` run one case and fail on a mismatch.
+channel of the other lane is inserted, for orders without empty slots).
+``dv/model/lanegen.py`` writes them into ``build/lane/<case>``. ``make <case>.lane-verilator``
+and ``make <case>.lane-sim`` run one case and fail on a mismatch.
 
 .. list-table::
    :header-rows: 1
