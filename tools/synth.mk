@@ -1,6 +1,7 @@
 # Synthesis and layout targets
 #
 # synth: the full design, synthesized and timed at the slow corner.
+# synth-blocks: each block of SYN_BLOCKS synthesized alone, and the census of cells by block.
 # pnr: each block of PNR_BLOCKS, synthesized alone and laid out by the stock flow.
 
 SYN_TOOL ?= gatesyn
@@ -13,7 +14,8 @@ SYN_TOP ?= rb_top
 SYN_LIST ?= rtl/rb_top.f
 SYN_SDC ?= syn/rb_top.sdc
 SYN_BUILD ?= build/syn
-PNR_BLOCKS ?= rb_par rb_rec rb_dec
+SYN_BLOCKS ?= rb_ing rb_tim rb_det rb_car rb_hdr rb_sbuf rb_dec rb_par rb_rec rb_reg
+PNR_BLOCKS ?= $(SYN_BLOCKS)
 PNR_CONFIG ?= syn/config.mk
 
 FLOW_HOME ?= /opt/orfs/flow
@@ -49,7 +51,7 @@ SYN_TIME_RUN = $(SYN_ENV) SYN_TOP=$(1) SYN_NETLIST=$(2)/$(1).v SYN_SDC=$(SYN_SDC
 	timeout $(SYN_TIMEOUT) $(PNR_TOOL) -threads $(SYN_THREADS) -exit tools/synth_timing.tcl \
 	> $(2)/timing.log 2>&1 || { tail -20 $(2)/timing.log; exit 1; }
 
-.PHONY: synth pnr $(PNR_BLOCKS:%=pnr-%)
+.PHONY: synth synth-blocks pnr $(PNR_BLOCKS:%=pnr-%) $(SYN_BLOCKS:%=synth-%)
 
 synth:
 	@echo "synth: $(SYN_TOP) with $(SYN_TOOL) at the slow corner"
@@ -59,6 +61,14 @@ synth:
 	@$(call SYN_TIME_RUN,$(SYN_TOP),$(SYN_BUILD)/$(SYN_TOP))
 	@python3 tools/synth_report.py $(SYN_BUILD)/$(SYN_TOP) --top $(SYN_TOP) \
 	  --log $(SYN_BUILD)/$(SYN_TOP)/synth.log
+
+synth-blocks: $(SYN_BLOCKS:%=synth-%)
+	@python3 tools/synth_census.py $(SYN_BUILD) $(SYN_BLOCKS) --out $(SYN_BUILD)/census.txt
+
+$(SYN_BLOCKS:%=synth-%): synth-%:
+	@echo "synth: block $* alone"
+	@$(call SYN_BUILD_RUN,$*,$(SYN_BUILD)/$*)
+	@grep -E "FLOW-04[012]" $(SYN_BUILD)/$*/synth.log
 
 pnr: $(PNR_BLOCKS:%=pnr-%)
 
