@@ -60,6 +60,7 @@ all: lint test elab
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/signoff.mk
 -include dv/model/model.mk
 -include dv/tests/perf.mk
 
