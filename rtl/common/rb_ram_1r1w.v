@@ -2,7 +2,8 @@
 module rb_ram_1r1w #(
     parameter DEPTH  = 32,
     parameter WIDTH  = 64,
-    parameter ADDR_W = $clog2(DEPTH)
+    parameter ADDR_W = $clog2(DEPTH),
+    parameter MACRO  = 0
 ) (
     input  wire              clk,
     input  wire              ram_re_i,
@@ -14,7 +15,8 @@ module rb_ram_1r1w #(
 );
 
   localparam BITS = DEPTH * WIDTH;
-  localparam FLOPS = (BITS <= 4096);
+  // Arrays up to 4,096 bits stay in flops unless MACRO asks for the macros.
+  localparam FLOPS = (BITS <= 4096) && (MACRO == 0);
   localparam MACRO_DEPTH = (DEPTH >= 128) ? 128 : (DEPTH >= 64) ? 64 : 32;
   localparam MACRO_WIDTH = (DEPTH >= 64) ? 64 : 46;
   localparam BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
