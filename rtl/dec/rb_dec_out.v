@@ -177,7 +177,8 @@ module rb_dec_out (
   // hard decisions of the beat
   rb_ram_1r1w #(
       .DEPTH(64),
-      .WIDTH(32)
+      .WIDTH(32),
+      .MACRO(1)
   ) u_hard (
       .clk        (clk),
       .ram_re_i   (issue_beat),
