@@ -246,7 +246,8 @@ module rb_hdr #(
   // burst state, read in h0 and written in h2
   rb_ram_1r1w #(
       .DEPTH(RB_LANE_CH),
-      .WIDTH(CTX_W)
+      .WIDTH(CTX_W),
+      .MACRO(1)
   ) u_ctx_ram (
       .clk        (clk),
       .ram_re_i   (valid_h0),
@@ -275,7 +276,8 @@ module rb_hdr #(
   // symbol, before the first payload symbol can read it.
   rb_ram_1r1w #(
       .DEPTH(RB_LANE_CH),
-      .WIDTH(RES_W)
+      .WIDTH(RES_W),
+      .MACRO(1)
   ) u_res_ram (
       .clk        (clk),
       .ram_re_i   (valid_h0),
