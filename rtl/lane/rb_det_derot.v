@@ -88,7 +88,8 @@ module rb_det_derot (
   // best segments and 16-symbol angle of each channel
   rb_ram_1r1w #(
       .DEPTH(RB_LANE_CH),
-      .WIDTH(ROW_W)
+      .WIDTH(ROW_W),
+      .MACRO(1)
   ) u_ram (
       .clk        (clk),
       .ram_re_i   (rd_valid_i),
