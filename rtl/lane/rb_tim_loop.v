@@ -93,7 +93,8 @@ module rb_tim_loop (
 
   rb_ram_1r1w #(
       .DEPTH(NCH),
-      .WIDTH(HIST_W)
+      .WIDTH(HIST_W),
+      .MACRO(1)
   ) u_hist_ram (
       .clk        (clk),
       .ram_re_i   (tm_valid_i),
@@ -106,7 +107,8 @@ module rb_tim_loop (
 
   rb_ram_1r1w #(
       .DEPTH(NCH),
-      .WIDTH(INT_W)
+      .WIDTH(INT_W),
+      .MACRO(1)
   ) u_int_ram (
       .clk        (clk),
       .ram_re_i   (tm_valid_i),

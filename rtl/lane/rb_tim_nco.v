@@ -123,7 +123,8 @@ module rb_tim_nco (
 
   rb_ram_1r1w #(
       .DEPTH(NCH),
-      .WIDTH(CTX_W)
+      .WIDTH(CTX_W),
+      .MACRO(1)
   ) u_ctx_ram (
       .clk        (clk),
       .ram_re_i   (af_valid_i),
