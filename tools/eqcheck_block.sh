@@ -2,7 +2,7 @@
 # Equivalence of one netlist with its RTL
 #
 # Run as: tools/eqcheck_block.sh BLOCK NETLIST STAGES_DIR OUT_DIR, with SYN_LIB_FILES,
-# SYN_LIST, EQ_TIMEOUT and EQ_THREADS in the environment. Exits with eqcheck's own status, so
+# SYN_LIST, SYN_PARAMS, EQ_TIMEOUT and EQ_THREADS in the environment. Exits with eqcheck's own status, so
 # only 0 passes.
 set -euo pipefail
 
@@ -31,6 +31,9 @@ fi
 lib_options=()
 for lib in $SYN_LIB_FILES; do
   lib_options+=(--lib "$lib")
+done
+for parameter in ${SYN_PARAMS:-}; do
+  lib_options+=(-G "$parameter")
 done
 echo "eqcheck: writing the reference of $block"
 gatesyn ref --top "$block" "${lib_options[@]}" --ignore-assertions \

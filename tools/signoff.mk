@@ -35,6 +35,7 @@ eqcheck: $(PNR_BLOCKS:%=eqcheck-%)
 
 $(PNR_BLOCKS:%=eqcheck-%): eqcheck-%:
 	@SYN_LIB_FILES="$(SYN_LIB_FILES)" SYN_LIST=$(SYN_LIST) EQ_THREADS=$(EQ_THREADS) \
+	  SYN_PARAMS="$(SYN_PARAMS_$*)" \
 	  EQ_TIMEOUT=$(EQ_TIMEOUT) tools/eqcheck_block.sh $* \
 	  $(if $(filter synth,$(EQ_NETLIST)),$(call EQ_SYNTH,$*),$(call EQ_ROUTED,$*)) \
 	  $(SYN_BUILD)/$*/stages $(EQ_BUILD)/$*-$(EQ_NETLIST)

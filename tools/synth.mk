@@ -40,9 +40,9 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_ENV = TMPDIR=/tmp SYN_THREADS=$(SYN_THREADS) SYN_LIB_FILES="$(SYN_LIB_FILES)" \
 	SYN_LEF_FILES="$(SYN_LEF_FILES)" SYN_DONT_USE="$(SYN_DONT_USE)"
 
-# $(call SYN_BUILD_RUN,top,output folder)
+# $(call SYN_BUILD_RUN,top,output folder), with the top's parameters from SYN_PARAMS_<top>
 SYN_BUILD_RUN = mkdir -p $(2) && \
-	$(SYN_ENV) timeout $(SYN_TIMEOUT) $(SYN_TOOL) tools/synth.tcl $(1) $(SYN_LIST) $(SYN_SDC) $(2) \
+	$(SYN_ENV) SYN_PARAMS="$(SYN_PARAMS_$(1))" timeout $(SYN_TIMEOUT) $(SYN_TOOL) tools/synth.tcl $(1) $(SYN_LIST) $(SYN_SDC) $(2) \
 	> $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
 
 # $(call SYN_TIME_RUN,top,output folder)

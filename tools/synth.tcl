@@ -2,7 +2,8 @@
 #
 # Run as: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR
 # The environment gives SYN_LIB_FILES (standard cells first, macros last, because the first
-# Liberty file sets the time unit), SYN_LEF_FILES, SYN_DONT_USE and SYN_THREADS.
+# Liberty file sets the time unit), SYN_LEF_FILES, SYN_DONT_USE, SYN_THREADS and SYN_PARAMS
+# (parameters of the top as NAME=VALUE, for a block laid out at a reduced size).
 
 lassign $argv top file_list sdc_file out_dir
 if {$out_dir eq ""} {
@@ -53,6 +54,12 @@ set_design_rules -same_polarity -no_loops -keep_macros
 set read_options [list -top $top -ignore_assertions]
 foreach dir $include_dirs {
   lappend read_options -include $dir
+}
+if {[info exists env(SYN_PARAMS)]} {
+  foreach parameter $env(SYN_PARAMS) {
+    puts "synth: parameter $parameter"
+    lappend read_options -parameter $parameter
+  }
 }
 read_rtl {*}$read_options $sources
 link_design $top
