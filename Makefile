@@ -58,6 +58,7 @@ TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 
 all: lint test elab
 
+include syn/blocks.mk
 include tools/tools.mk
 include tools/synth.mk
 include tools/signoff.mk
