@@ -200,7 +200,8 @@ module rb_car (
   // sequence state, written in c1
   rb_ram_1r1w #(
       .DEPTH(RB_LANE_CH),
-      .WIDTH(SEQ_W)
+      .WIDTH(SEQ_W),
+      .MACRO(1)
   ) u_seq_ram (
       .clk        (clk),
       .ram_re_i   (valid_c0),
@@ -228,7 +229,8 @@ module rb_car (
   // carrier phase, written in c8
   rb_ram_1r1w #(
       .DEPTH(RB_LANE_CH),
-      .WIDTH(ACC_W)
+      .WIDTH(ACC_W),
+      .MACRO(1)
   ) u_phase_ram (
       .clk        (clk),
       .ram_re_i   (valid_c0),
