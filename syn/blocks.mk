@@ -4,7 +4,8 @@
 # 40,000 cells. The decoder is past that limit too, so it is laid out unit by unit, and its
 # scheduler at 16 channels, with ticket queues scaled to match.
 
-SYN_BLOCKS ?= rb_ing rb_tim rb_det rb_car rb_hdr rb_sbuf rb_dec rb_par rb_rec rb_reg
+SYN_BLOCKS ?= rb_ing rb_tim rb_det rb_car rb_hdr rb_sbuf rb_dec rb_dec_sched rb_dec_acs \
+	rb_dec_trace rb_dec_out rb_dec_fetch rb_par rb_rec rb_reg
 PNR_BLOCKS ?= rb_ing rb_tim rb_det rb_car rb_hdr rb_sbuf rb_dec_sched rb_dec_acs rb_dec_trace \
 	rb_dec_out rb_dec_fetch rb_par rb_rec rb_reg
 
