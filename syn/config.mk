@@ -1,7 +1,7 @@
 # Layout of one block on asap7
 #
-# DESIGN_NAME picks the block (rb_par or rb_dec) on the command line. The netlist comes from
-# synthesis in build/syn, so the flow's own synthesis is skipped.
+# DESIGN_NAME picks the block (rb_par, rb_tim and so on) on the command line. The netlist comes
+# from synthesis in build/syn, so the flow's own synthesis is skipped.
 
 RB_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -23,7 +23,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 RB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Keep 10 um channels between macros. With 2 um the router left spacing faults on M4 beside
+# the macros' own power pins.
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
