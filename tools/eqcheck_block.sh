@@ -42,6 +42,14 @@ gatesyn ref --top "$block" "${lib_options[@]}" --ignore-assertions \
 grep -E '^(x|z|undriven|full_case|parallel_case|latch|stop) ' "$out_dir/in/findings.txt" \
   | sed 's/^/eqcheck: reference finding: /' || true
 
+# An unknown of the RTL (a read past the end of a banked macro word, say) may take any value in
+# the netlist, so the job then lets the netlist choose it. The findings above name each one.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$out_dir/in/findings.txt"; then
+  golden_x=dont_care
+  echo "eqcheck: the reference holds unknowns, golden_x: dont_care"
+fi
+
 # Physical cells of the layout have no logic
 liberty=$(printf "'%s', " $SYN_LIB_FILES)
 hints=""
@@ -56,7 +64,7 @@ verilog_design1_top: '$block'
 verilog_design2_top: '$block'
 liberty_files: [${liberty%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 ignored_cells: ['TAPCELL_ASAP7_75t_R', 'FILLERxp5_ASAP7_75t_R', 'FILLER_ASAP7_75t_R', 'DECAPx1_ASAP7_75t_R', 'DECAPx2_ASAP7_75t_R', 'DECAPx4_ASAP7_75t_R', 'DECAPx6_ASAP7_75t_R', 'DECAPx10_ASAP7_75t_R']
