@@ -26,6 +26,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 # Keep 10 um channels between macros. With 2 um the router left spacing faults on M4 beside
 # the macros' own power pins.
 export MACRO_PLACE_HALO = 5 5
+
+# Blocks with several fakeregfile_128x64 side by side need wider channels still, because the
+# router left spacing faults on M4 at the pin edge of each one with 5 um.
+ifneq ($(filter rb_car rb_dec_trace,$(DESIGN_NAME)),)
+export MACRO_PLACE_HALO = 10 10
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
