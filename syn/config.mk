@@ -32,12 +32,6 @@ export MACRO_PLACE_HALO = 5 5
 ifneq ($(filter rb_car rb_dec_trace,$(DESIGN_NAME)),)
 export MACRO_PLACE_HALO = 10 10
 endif
-
-# The traceback unit is nearly all macros, and at 40% the macro placer set the pin edges of two
-# of them 4 um apart. Give it a larger core.
-ifeq ($(DESIGN_NAME),rb_dec_trace)
-export CORE_UTILIZATION = 20
-endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
