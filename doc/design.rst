@@ -53,8 +53,10 @@ Clock, reset and RAMs
 Everything runs on ``clk``. ``rb_rst_sync`` releases the asynchronous reset two clocks after
 ``rst_n`` rises, and every control flop is reset by it. Arrays go through ``rb_ram_1p`` (one
 port) or ``rb_ram_1r1w`` (one read, one write). An array of 4,096 bits or less stays in flops
-inside the wrapper, and a larger one is tiled onto the platform's ``fakeram7`` and
-``fakeregfile`` macros. No unit uses a RAM's read-during-write result.
+inside the wrapper unless the instance sets ``MACRO``, and a larger one is tiled onto the
+platform's ``fakeram7`` and ``fakeregfile`` macros. The per-channel contexts of the timing,
+detector, carrier and header units and the decoder's hard-decision store set ``MACRO``, because
+their flops and read multiplexers cost several times the area of a register-file macro. No unit uses a RAM's read-during-write result.
 
 Front end
 ---------
