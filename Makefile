@@ -70,8 +70,10 @@ TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 
 all: lint test elab
 
+include syn/blocks.mk
 include tools/tools.mk
 include tools/synth.mk
+include tools/signoff.mk
 -include dv/model/model.mk
 -include dv/tests/perf.mk
 
