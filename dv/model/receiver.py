@@ -13,6 +13,9 @@ MF_TAPS = 33
 MF_DELAY = 16
 SEG = 16
 TWO_PI = 2.0 * math.pi
+SNR_PAYLOAD = 96
+SNR_LOW_DB = -10.0
+SNR_HIGH_DB = 20.0
 
 
 def mf_taps():
@@ -32,6 +35,30 @@ def antialias_taps(symbol_rate, fs=chm.FS):
     taps, beta = sps_signal.kaiserord(40.0, width)
     taps |= 1
     return sps_signal.firwin(taps, (0.675 * symbol_rate + stop) / fs, window=("kaiser", beta))
+
+
+def segments_above_floor(window, floor):
+    """Detection floor: the power of every 16-symbol segment of the window, with each rail
+    quantized to five bits as the detector does, must be above the floor."""
+    qr = np.clip(np.floor((window.real + 64.0) / 128.0), -16, 15)
+    qi = np.clip(np.floor((window.imag + 64.0) / 128.0), -16, 15)
+    power = (qr * qr + qi * qi).reshape(4, SEG).sum(axis=1)
+    return bool(np.all(power > floor))
+
+
+def snr_estimate(values):
+    """M2M4 estimate in dB over a set of symbols, limited as the record field is."""
+    k = len(values)
+    power = np.abs(values) ** 2
+    m2 = float(np.sum(power))
+    m4 = float(np.sum(power * power))
+    s = math.sqrt(max(2.0 * m2 * m2 - k * m4, 0.0))
+    noise = m2 - s
+    if s == 0.0:
+        return SNR_LOW_DB
+    if noise <= 0.0:
+        return SNR_HIGH_DB
+    return min(max(10.0 * math.log10(s / noise), SNR_LOW_DB), SNR_HIGH_DB)
 
 
 def cluster_peaks(log, spacing=8):
@@ -71,6 +98,7 @@ class RxParams:
 
     def __init__(self, **kw):
         self.det_thr = 0x3800
+        self.det_floor = 0x20
         self.hdr_q = 0x60
         self.tim_kp = 10
         self.tim_ki = 19
@@ -100,6 +128,7 @@ class RxParams:
     def registers(self):
         return {
             "DET_THR": self.det_thr & 0xFFFF,
+            "DET_FLOOR": self.det_floor & 0xFFFF,
             "HDR_THR": self.hdr_q & 0xFF,
             "TIM_LOOP": (self.tim_kp & 31) | ((self.tim_ki & 31) << 8) | ((self.tim_clamp & 31) << 16),
             "CAR_LOOP": (self.car_kp & 31) | ((self.car_ki & 31) << 8) | ((self.car_clamp & 0xFFFF) << 16),
@@ -123,6 +152,7 @@ class BurstResult:
         self.spare = None
         self.snr_db = None
         self.lock = None
+        self.lock_ratio = None
         self.lock_lost = False
         self.lock_min = 1.0
         self.messages = []
@@ -160,7 +190,7 @@ class ChannelReceiver:
         for n, pw in enumerate(power):
             gains[n] = g
             g *= 1.0 + mu * (1.0 - g * g * pw / target)
-            g = min(max(g, 1.0 / 16), 16.0)
+            g = min(max(g, 1.0 / 16), 64.0)
         self.agc_gain = g
         out = x * gains
         return out
@@ -253,10 +283,11 @@ class ChannelReceiver:
                     r = abs(d) / energy if energy > 0 else 0.0
                     if r > 1.0:
                         metric_log.append((j, r))
-                    if crossing is None and energy > 0 and abs(d) > ratio * energy:
+                    floor_ok = segments_above_floor(window, p.det_floor)
+                    if crossing is None and floor_ok and abs(d) > ratio * energy:
                         crossing = j
                         pending = (r, j, d, segs, window)
-                    elif crossing is not None and abs(d) > abs(pending[2]):
+                    elif crossing is not None and floor_ok and abs(d) > abs(pending[2]):
                         pending = (r, j, d, segs, window)
                     if crossing is not None and j >= crossing + 4:
                         burst = self.declare(pending, y, times)
@@ -333,8 +364,6 @@ class ChannelReceiver:
         rot = np.exp(-1j * TWO_PI * f * SEG * np.arange(4))
         c = np.sum(segs * rot)
         burst.phase = (np.angle(c) / TWO_PI + f * (64 - 7.5)) % 1.0
-        burst.uw_m2 = float(np.sum(np.abs(window) ** 2))
-        burst.uw_m4 = float(np.sum(np.abs(window) ** 4))
         return burst
 
     # carrier loop ----------------------------------------------------------
@@ -369,6 +398,7 @@ class ChannelReceiver:
                 locked = dot >= thr * pw
                 if burst.lock is None:
                     burst.lock = locked
+                    burst.lock_ratio = ratio
                 if not locked:
                     burst.lock_lost = True
             freq = min(max(freq + e * ki, -clamp), clamp)
@@ -396,13 +426,18 @@ class ChannelReceiver:
         burst.rate, burst.count, burst.spare = wf.header_fields(h)
         burst.header_ok = ok and burst.rate != wf.RATE_RSVD
         burst.no_header = not ok
-        m2 = burst.uw_m2 + float(np.sum(np.abs(values) ** 2))
-        m4 = burst.uw_m4 + float(np.sum(np.abs(values) ** 4))
-        m2 /= 96.0
-        m4 /= 96.0
-        s = math.sqrt(max(2 * m2 * m2 - m4, 0.0))
-        noise = m2 - s
-        burst.snr_db = 10 * math.log10(s / noise) if s > 0 and noise > 0 else (99.0 if s > 0 else -99.0)
+        burst.header_values = values
+
+    def snr(self, burst, payload):
+        """SNR estimates of the record field over the first payload symbols and the last n header
+        symbols, for every n, and over the header symbols taken after this receiver's seed."""
+        first = payload[:SNR_PAYLOAD]
+        burst.snr_sets = [snr_estimate(np.concatenate([burst.header_values[wf.HDR_LEN - n:], first]))
+                          for n in range(wf.HDR_LEN + 1)]
+        seeded = sum(1 for k in range(wf.HDR_LEN)
+                     if burst.uw_index + 2 * (k + 1) > getattr(burst, "seeded_at", burst.uw_index))
+        burst.snr_header = seeded
+        burst.snr_db = burst.snr_sets[seeded]
 
     def payload_symbols(self, burst):
         keep = wf.keep_mask(burst.rate, wf.payload_steps(burst.count), self.p.punct23, self.p.punct34)
@@ -411,6 +446,7 @@ class ChannelReceiver:
 
     def payload(self, burst, y):
         values = self.symbol_values(burst, y, 64 + wf.HDR_LEN, burst.symbols)
+        self.snr(burst, values)
         z = self.carrier(burst, values, lock_check=True)
         burst.payload_soft = z.real
         soft = viterbi.depuncture(z.real, burst.keep)

@@ -14,7 +14,7 @@ import waveform as wf  # noqa: E402
 
 REG_NAMES = {0x0010: "uw_lo", 0x0014: "uw_hi", 0x0030: "punct23", 0x0034: "punct34",
              0x0040: "crc_poly", 0x0044: "crc_cfg", 0x0048: "crc_init", 0x004C: "crc_xorout",
-             0x0018: "DET_THR", 0x001C: "HDR_THR", 0x0020: "TIM_LOOP", 0x0024: "CAR_LOOP",
+             0x0018: "DET_THR", 0x0038: "DET_FLOOR", 0x001C: "HDR_THR", 0x0020: "TIM_LOOP", 0x0024: "CAR_LOOP",
              0x0028: "AGC", 0x002C: "LOCK_THR"}
 
 
@@ -44,6 +44,8 @@ def params_from_regs(regs):
                          regs.get("crc_xorout", 0), bool((cfg >> 8) & 1))
     if "DET_THR" in regs:
         p.det_thr = regs["DET_THR"] & 0xFFFF
+    if "DET_FLOOR" in regs:
+        p.det_floor = regs["DET_FLOOR"] & 0xFFFF
     if "HDR_THR" in regs:
         p.hdr_q = regs["HDR_THR"] & 0xFF
     if "TIM_LOOP" in regs:
