@@ -93,6 +93,20 @@ def add_noise(stream, rng, variance):
         stream += sigma * (rng.standard_normal(len(stream)) + 1j * rng.standard_normal(len(stream)))
 
 
+def add_noise_spans(stream, rng, variance, spans):
+    """Add noise only within the sample spans (first, last), so that the input is exactly zero
+    elsewhere."""
+    if variance <= 0:
+        return
+    sigma = math.sqrt(variance / 2.0)
+    for first, last in spans:
+        first = max(0, int(math.floor(first)))
+        last = min(len(stream), int(math.ceil(last)) + 1)
+        if last > first:
+            count = last - first
+            stream[first:last] += sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+
+
 def quantize(stream):
     i = np.clip(np.round(stream.real), -FULL_SCALE - 1, FULL_SCALE).astype(int)
     q = np.clip(np.round(stream.imag), -FULL_SCALE - 1, FULL_SCALE).astype(int)

@@ -12,6 +12,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import channel as chm  # noqa: E402
+import record_fields  # noqa: E402
 import waveform as wf  # noqa: E402
 
 # register addresses
@@ -59,7 +60,7 @@ TB_PARAMS = ("gaps", "b_latency", "b_jitter", "axi_error", "reset_line", "min_fo
              "watchdog_clocks", "incomplete_counters", "min_incomplete", "early_samples",
              "dump_channel", "min_full_clocks")
 
-RECEIVER_REGS = {"DET_THR": 0x018, "HDR_THR": 0x01C, "TIM_LOOP": 0x020, "CAR_LOOP": 0x024,
+RECEIVER_REGS = {"DET_THR": 0x018, "DET_FLOOR": 0x038, "HDR_THR": 0x01C, "TIM_LOOP": 0x020, "CAR_LOOP": 0x024,
                  "AGC": 0x028, "LOCK_THR": 0x02C}
 
 DEFAULTS = {
@@ -124,6 +125,31 @@ def expand_load(load, seed):
     return channels
 
 
+def filled_message(burst, crc, flip):
+    """A message of equal covered bits with the burst's flip_bits inverted before the CRC is
+    set, so that isolated symbols stand in long runs; flip inverts one bit after it."""
+    covered = [int(burst["fill"])] * (wf.MSG_BITS - crc.degree)
+    for position in burst.get("flip_bits", []):
+        covered[int(position)] ^= 1
+    bits = covered + wf.int_to_bits(wf.crc_value(covered, crc), crc.degree)
+    if flip is not None:
+        bits[flip] ^= 1
+    return bits
+
+
+def add_channel_noise(chan, stream, rng, variance, placements):
+    """Noise over the whole stream, or with "noise": "bursts" only over each burst and its
+    pulse tails, so that the input is exactly zero between bursts."""
+    if chan.get("noise", "always") == "always":
+        chm.add_noise(stream, rng, variance)
+        return
+    if chan["noise"] != "bursts":
+        raise SystemExit("channel %d: unknown noise setting %s" % (chan["channel"], chan["noise"]))
+    spans = [(p.start - chm.PULSE_SPAN * p.sps, p.last_centre() + chm.PULSE_SPAN * p.sps)
+             for p in placements]
+    chm.add_noise_spans(stream, rng, variance, spans)
+
+
 def line_of(us):
     """Lane line at a time in microseconds after the lanes start, one line a clock."""
     return int(round(float(us) * LINES_PER_US))
@@ -158,8 +184,13 @@ class Case:
             if self.spec["order"] != "round_robin":
                 raise SystemExit("case %s: timed events need the round_robin order" % self.name)
 
+    def channel_noiseless(self, c):
+        """True for a noiseless case, and for a channel marked noiseless in a noisy one."""
+        return self.noiseless or any(int(chan["channel"]) == c and chan.get("noiseless")
+                                     for chan in self.spec["channels"])
+
     def esn0(self, chan):
-        if self.noiseless:
+        if self.channel_noiseless(int(chan["channel"])):
             return None
         value = chan.get("esn0_db", self.spec.get("esn0_db"))
         if value is None:
@@ -186,12 +217,7 @@ class Case:
                 if m in corrupt:
                     flip = int(rng.integers(0, wf.MSG_BITS))
                 if "fill" in b:
-                    covered = [int(b["fill"])] * (wf.MSG_BITS - self.crc.degree)
-                    bits = covered + wf.int_to_bits(wf.crc_value(covered, self.crc),
-                                                    self.crc.degree)
-                    if flip is not None:
-                        bits[flip] ^= 1
-                    messages.append(bits)
+                    messages.append(filled_message(b, self.crc, flip))
                     continue
                 messages.append(wf.make_message(rng, self.crc, flip))
             burst = wf.Burst(messages, rate=rate, spare=spare, uw=self.uw,
@@ -249,7 +275,7 @@ class Case:
         stream = np.zeros(length, dtype=complex)
         for p in placements:
             p.add_to(stream)
-        chm.add_noise(stream, rng, noise)
+        add_channel_noise(chan, stream, rng, noise, placements)
         self.streams[c] = chm.quantize(stream)
         return rate_sym
 
@@ -344,7 +370,7 @@ class Case:
         if ST_DROPPED not in handled and "axi_error" not in self.spec.get("tb", {}) \
                 and not any(a["op"].startswith("S") for a in self.spec.get("actions", [])):
             irq_mask |= IRQ_DROP
-        for c in sorted(set(b["channel"] for b in self.bursts)):
+        for c in sorted(set(int(chan["channel"]) for chan in self.spec["channels"])):
             own = [b for b in self.bursts if b["channel"] == c]
             loose = any(b["presence"] for b in own)
             decoded = [b for b in own if b["rate"] not in (wf.RATE_RSVD, wf.RATE_NONE)]
@@ -358,7 +384,7 @@ class Case:
             if not loose:
                 check(base + 4 * ST_MESSAGES, 0xFFFFFFFF, sum(b["count"] for b in decoded))
                 check(base + 4 * ST_CRC_FAIL, 0xFFFFFFFF, sum(b["bad"] for b in decoded))
-                if self.noiseless:
+                if self.channel_noiseless(c):
                     check(base + 4 * ST_BIT_ERRORS, 0xFFFFFFFF, 0)
             for k in (ST_DROPPED, ST_ABORTED, ST_OVERFLOW):
                 if k in handled and loose:
@@ -469,6 +495,7 @@ class Case:
                     wf.bits_to_hex(r["bits"]), r["pass"], line))
                 out.write(" %d %d\n" % (r["presence"], r["enable"]) if extended else "\n")
         print("  expected.txt: %d records" % len(self.records))
+        record_fields.write_fields(self, outdir, index, rates, self.setup_lines(rates))
 
         # timed actions in lane 0 line order, stable for one line
         if self.actions:
