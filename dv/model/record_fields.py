@@ -25,11 +25,20 @@ FREQ_ONE = 65536
 SNR_SATURATION = 0x1400
 SNR_TOLERANCE_DB = 0.125
 
-# coarse frequency and station time bounds from the specification's Receiver parameters,
-# Detection
-FREQ_TOLERANCE = 0.002
-TIME_LOW_CLOCKS = 0
-TIME_HIGH_CLOCKS = 64 * 32
+# Coarse frequency bounds and the station time latch window from the specification's Records:
+# frequency within 197 for a noiseless burst and 262 at Es/N0 10 dB, for a burst after at most
+# 150 us of exact-zero input; latch from 8.5 symbols plus 32 clocks to 11.5 symbols plus 160
+# clocks after the UW's last symbol enters, in round-robin order.
+FREQ_TOLERANCE_NOISELESS = 197
+FREQ_TOLERANCE_10DB = 262
+FREQ_ESN0_DB = 10.0
+FREQ_SILENCE_SAMPLES = int(150e-6 * 11.25e6)
+CLOCK_HZ = 360e6
+LATCH_LOW_SYMBOLS = 8.5
+LATCH_LOW_CLOCKS = 32
+LATCH_HIGH_SYMBOLS = 11.5
+LATCH_HIGH_CLOCKS = 160
+LANE_PERIOD = 32
 
 # A lock bit is predicted only where the receiver's ratio is this factor clear of the threshold.
 LOCK_MARGIN = 2.0
@@ -164,6 +173,41 @@ def lock_field(burst, threshold):
     return unknown("near_lock_threshold")
 
 
+def zero_run(stream, first):
+    """Samples of exactly zero just before sample first."""
+    i_part, q_part = stream
+    nonzero = np.nonzero((i_part[:first] != 0) | (q_part[:first] != 0))[0]
+    return first - (int(nonzero[-1]) + 1 if len(nonzero) else 0)
+
+
+def frequency_field(case, c, placement, quiet):
+    """Expected coarse frequency and tolerance in record units."""
+    freq = placement.freq / (1.0 + 1e-6 * placement.ppm)
+    value = int(round(freq * FREQ_ONE))
+    if quiet > FREQ_SILENCE_SAMPLES:
+        return unknown("after_long_silence"), 0
+    if case.channel_noiseless(c):
+        return value, FREQ_TOLERANCE_NOISELESS
+    if case.esn0([chan for chan in case.spec["channels"] if int(chan["channel"]) == c][0]) \
+            < FREQ_ESN0_DB:
+        return unknown("below_10db"), 0
+    return value, FREQ_TOLERANCE_10DB
+
+
+def latch_window(case, placement):
+    """Station time latch window in clocks after the UW's last sample is accepted. In another
+    order a held sample of the channel can add a clock for each clock it waits, at most one
+    lane period for each sample of the window."""
+    if int(case.spec.get("tb", {}).get("gaps", 0)) > 0:
+        return None
+    symbol = CLOCK_HZ / (placement.symbol_rate * (1.0 + 1e-6 * placement.ppm))
+    low = int(math.floor(LATCH_LOW_SYMBOLS * symbol + LATCH_LOW_CLOCKS))
+    high = int(math.ceil(LATCH_HIGH_SYMBOLS * symbol + LATCH_HIGH_CLOCKS))
+    if case.spec["order"] != "round_robin":
+        high += LANE_PERIOD * int(math.ceil(high / LANE_PERIOD))
+    return low, high
+
+
 def burst_fields(case, index, rates, setup_ops):
     """Expected fields of every sent burst, keyed by (channel, enable, burst_seq)."""
     reconfigured = set()
@@ -188,9 +232,16 @@ def burst_fields(case, index, rates, setup_ops):
             fields["uw_line"] = int(index[c][int(math.floor(uw_end)) + 1])
 
             # coarse frequency against the true offset, per symbol of the burst's clock
-            freq = p.freq / (1.0 + 1e-6 * p.ppm)
-            fields["freq"] = int(round(freq * FREQ_ONE))
-            fields["freq_tol"] = int(math.ceil(FREQ_TOLERANCE * FREQ_ONE))
+            first = int(math.floor(p.start - chm.PULSE_SPAN * sps))
+            quiet = zero_run(case.streams[c], max(first, 0))
+            fields["freq"], fields["freq_tol"] = frequency_field(case, c, p, quiet)
+
+            # station time latch window
+            window = latch_window(case, p)
+            if window is None:
+                fields["uw_line"] = unknown("lane_gaps")
+                window = (0, 0)
+            fields["time_low"], fields["time_high"] = window
 
             # SNR and lock from the floating-point receiver's declaration of this burst
             match = None
@@ -204,17 +255,13 @@ def burst_fields(case, index, rates, setup_ops):
                         break
             # The model's AGC settles about three times faster than the block's, so after
             # silence the two disagree on the amplitude drift within the estimate's symbols.
-            i_part, q_part = case.streams[c]
-            first = int(math.floor(p.start - chm.PULSE_SPAN * sps))
-            quiet = first >= SILENCE_SAMPLES and not np.any(i_part[first - SILENCE_SAMPLES:first]) \
-                and not np.any(q_part[first - SILENCE_SAMPLES:first])
             if match is None:
                 fields["snr"], fields["snr_low"], fields["snr_high"] = reason, 0, 0
                 fields["lock"] = reason
             else:
                 fields["snr"], fields["snr_low"], fields["snr_high"] = snr_field(
                     match, case.channel_noiseless(c))
-                if quiet and not case.channel_noiseless(c):
+                if quiet >= SILENCE_SAMPLES and not case.channel_noiseless(c):
                     fields["snr"] = unknown("agc_after_silence")
                 fields["lock"] = lock_field(match, params.lock_thr / 65536.0)
             out[(c, b["enable"], b["seq"])] = fields
@@ -240,7 +287,7 @@ def write_fields(case, outdir, index, rates, setup_ops):
         lines.append(" ".join(str(v) for v in (
             c, r["enable"], r["seq"], r["index"], f["snr"], f["snr_low"], f["snr_high"], f["freq"],
             f["freq_tol"],
-            f["lock"], alarm, bit_errors, f["uw_line"], TIME_LOW_CLOCKS, TIME_HIGH_CLOCKS)))
+            f["lock"], alarm, bit_errors, f["uw_line"], f["time_low"], f["time_high"])))
     with open(os.path.join(outdir, "fields.txt"), "w") as out:
         out.write("\n".join(lines) + "\n")
     print("  fields.txt: %d records" % len(case.records))
