@@ -125,12 +125,14 @@ def expand_load(load, seed):
     return channels
 
 
-def filled_message(burst, crc, flip):
+def filled_message(burst, crc, index, flip):
     """A message of equal covered bits with the burst's flip_bits inverted before the CRC is
-    set, so that isolated symbols stand in long runs; flip inverts one bit after it."""
+    set, in the messages that flip_messages lists (every one by default), so that isolated
+    symbols stand in long runs; flip inverts one bit after it."""
     covered = [int(burst["fill"])] * (wf.MSG_BITS - crc.degree)
-    for position in burst.get("flip_bits", []):
-        covered[int(position)] ^= 1
+    if index in burst.get("flip_messages", [index]):
+        for position in burst.get("flip_bits", []):
+            covered[int(position)] ^= 1
     bits = covered + wf.int_to_bits(wf.crc_value(covered, crc), crc.degree)
     if flip is not None:
         bits[flip] ^= 1
@@ -217,7 +219,7 @@ class Case:
                 if m in corrupt:
                     flip = int(rng.integers(0, wf.MSG_BITS))
                 if "fill" in b:
-                    messages.append(filled_message(b, self.crc, flip))
+                    messages.append(filled_message(b, self.crc, m, flip))
                     continue
                 messages.append(wf.make_message(rng, self.crc, flip))
             burst = wf.Burst(messages, rate=rate, spare=spare, uw=self.uw,
