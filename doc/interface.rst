@@ -418,6 +418,11 @@ any value to clear.
      - RW
      - 0x0003001B
      - the same for rate 3/4
+   * - 0x038
+     - ``DET_FLOOR``
+     - RW
+     - see receiver parameters
+     - 15:0 detection power floor
    * - 0x040
      - ``CRC_POLY``
      - RW
@@ -695,6 +700,9 @@ reference model. The registers below tune them for all channels.
    * - ``DET_THR``
      - 15:0 threshold on abs(D) / E, unsigned with 12 fraction bits (below)
      - 0x3800
+   * - ``DET_FLOOR``
+     - 15:0 floor on the power of every segment, in the units of E (below)
+     - 0x0020
    * - ``HDR_THR``
      - 7:0 header quality q (below)
      - 0x60
@@ -733,12 +741,41 @@ Anti-alias filter
    with −3 dB points of 1.12, 1.54, 2.00 and 2.76 MHz.
 
 Detection
-   For each matched-filter phase (on-time and mid) the detector forms four coherent segment sums
-   P0 to P3 of 16 symbols each against the UW, D = P1·conj(P0) + P2·conj(P1) + P3·conj(P2), and
-   the window power E, the sum of abs(y)^2 over the 64 symbols. A burst is declared when
-   abs(D) > (``DET_THR`` / 4096)·E. The UW's last symbol and the stronger phase are taken at the
-   largest abs(D) within two symbols after the first crossing, over both phases. The comparison
-   is strict, so a window of zeros never declares a burst.
+   The detector works on each phase of the matched-filter output (on-time and mid) separately.
+   Every output y is first quantized to five bits a rail, q = floor((y + 64) / 128), limited to
+   15 above, so a rail of q runs from −16 to 15. Over the last 64 outputs q of the phase, oldest
+   first, the detector forms four coherent segment sums P0 to P3 of 16 outputs each against the
+   UW (output k of the window meets UW symbol k, and a UW bit 1 negates it), the differential sum
+   D = P1·conj(P0) + P2·conj(P1) + P3·conj(P2), the window power E, which is the sum of abs(q)^2
+   over the 64 outputs, and the power of each segment, the same sum over its 16 outputs. A phase
+   takes part once it holds 64 outputs since the channel was enabled.
+
+   A window crosses when each of its four segment powers is above ``DET_FLOOR`` and
+   abs(D) > (``DET_THR`` / 4096)·E. The first crossing opens a pick over that output and the
+   channel's next four outputs (two symbols, both phases). The UW's last symbol and the stronger
+   phase are taken at the output of the largest abs(D) among those five whose segment powers
+   are all above the floor, the earliest one if two are equal.
+
+   The floor stops declarations on windows that are partly silent. Where a payload is followed
+   by input samples of exactly zero, a window can hold the payload's last symbols in its older
+   segments and zeros in the newer ones. Its ratio does not fall with the number of empty
+   segments, and random data clears the threshold now and then. At the AGC target a noiseless
+   symbol quantizes to a magnitude of 8, so a full window of a noiseless burst has E near 4,096
+   and a window that ends 31 symbols after the payload still has E near 2,100 (the extra
+   declaration in ``latency_1msym`` was made on such a window). White noise alone leaves a
+   complex variance of 1024²/S at the matched-filter output, with S = 11.25 MHz / Rs samples a
+   symbol, so E of noise alone is about 64·(64/S + 1/6): 375 at 1 Msym/s and 1,470 at
+   4 Msym/s. A burst at Es/N0 2 dB at 1 Msym/s, with the AGC settled on noise alone, gives E of
+   about 950 on the on-time phase. A floor on E would therefore have to sit above the noise and
+   the weakest bursts to stop the tail window, so the floor applies to every segment instead,
+   where the empty segment shows. A segment of a noiseless burst holds a power near 1,024, noise
+   alone about 16·(64/S + 1/6), which is 94 at 1 Msym/s and 367 at 4 Msym/s, and the burst at
+   2 dB and 1 Msym/s about 238 on the on-time phase and 213 on the mid phase, with a standard
+   deviation near 50. The reset floor of 32 lies more than three standard deviations below
+   every segment of such a burst, so the detection figure below does not change, and a floor
+   can only remove crossings, so it adds no false burst. A segment whose outputs are all zero
+   has a power of 0, so with any floor value a window with an empty segment never crosses, and a
+   channel that receives only zeros never declares a burst.
 
 Header quality
    With the 32 header soft values s_j and the largest Hadamard coefficient magnitude C, the header
