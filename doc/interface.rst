@@ -288,6 +288,27 @@ and whose hard decision differs from the re-encoded decoded bits. The
 message's re-encoding starts from the last six decoded bits of the previous message of the burst,
 or from the zero state for the first message.
 
+The station time is the value of ``station_time`` that the detector latched when it declared the
+burst. In round-robin lane order it is latched at least 8.5 symbols plus 32 clocks and at most
+11.5 symbols plus 160 clocks after the clock in which the UW's last symbol enters the block, a
+symbol being 360 MHz / Rs clocks. Every clock in which the channel's lane holds a sample of the
+channel with ``tready`` low can add one clock. The delay is made of the matched filter's 8
+symbols, 1 to 3 symbols from the chosen output to the end of the peak pick, half a symbol
+either way from the sampling phase, about 9 input samples of the anti-alias filter and the
+interpolator, and 51 clocks of pipeline.
+
+The coarse frequency is the angle of D at the chosen output (see Detection) divided by 16
+symbols, in cycles per symbol with 16 fraction bits, from −2048 to 2047 (±1/32 cycle per
+symbol). Against the burst's true carrier offset in cycles per symbol, times 65536, it is within
+±197 (0.3% of the symbol rate) for a noiseless burst and within ±262 (0.4%) at Es/N0 10 dB. The
+five-bit samples limit a noiseless burst: their rounding can turn each segment sum by at most
+about 0.1 rad, which moves the estimate by at most about 0.21% of the symbol rate. At 10 dB,
+noise adds a standard deviation of about 0.026%. The bounds assume that the AGC gain at the UW
+is at most 1.15 times its settled value, so that the matched-filter output stays below the
+quantizer's limit. Exact-zero input raises the gain by a factor of two every 8,192 samples, so
+this holds for a burst that follows at most 150 µs of such input. At Es/N0 2 dB the error has no
+useful bound per burst. Its standard deviation was 0.0805% of the symbol rate (``perf-freq``).
+
 Descriptor ring
 ---------------
 
