@@ -289,13 +289,13 @@ message's re-encoding starts from the last six decoded bits of the previous mess
 or from the zero state for the first message.
 
 The station time is the value of ``station_time`` that the detector latched when it declared the
-burst. In round-robin lane order it is latched at least 8.5 symbols plus 32 clocks and at most
-11.5 symbols plus 160 clocks after the clock in which the UW's last symbol enters the block, a
-symbol being 360 MHz / Rs clocks. Every clock in which the channel's lane holds a sample of the
-channel with ``tready`` low can add one clock. The delay is made of the matched filter's 8
-symbols, 1 to 3 symbols from the chosen output to the end of the peak pick, half a symbol
-either way from the sampling phase, about 9 input samples of the anti-alias filter and the
-interpolator, and 51 clocks of pipeline.
+burst. In round-robin lane order it is latched at least 8 symbols and at most 12 symbols plus
+320 clocks after the clock in which the UW's last symbol enters the block, a symbol being
+360 MHz / Rs clocks. Every clock in which the channel's lane holds a sample of the channel with
+``tready`` low can add one clock. The delay is made of the matched filter's 8 symbols, 1 to 3
+symbols from the chosen output to the end of the peak pick, up to half a symbol either way from
+the sampling phase, about 9 input samples of the anti-alias filter and the interpolator, and 51
+clocks of pipeline.
 
 The coarse frequency is the angle of D at the chosen output (see Detection) divided by 16
 symbols, in cycles per symbol with 16 fraction bits, from −2048 to 2047 (±1/32 cycle per
