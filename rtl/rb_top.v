@@ -60,6 +60,7 @@ module rb_top (
   wire [           RB_NUM_CH-1:0] rg_alarm;
   wire [                    63:0] rg_uw;
   wire [                    15:0] rg_det_thr;
+  wire [                    15:0] rg_det_floor;
   wire [                     7:0] rg_hdr_thr;
   wire [                    31:0] rg_tim_loop;
   wire [                    31:0] rg_car_loop;
@@ -198,6 +199,7 @@ module rb_top (
       .rg_ch_step_i  (rg_ch_step[0+:RB_LANE_CH*32]),
       .rg_uw_i       (rg_uw),
       .rg_det_thr_i  (rg_det_thr),
+      .rg_det_floor_i(rg_det_floor),
       .rg_hdr_thr_i  (rg_hdr_thr),
       .rg_tim_loop_i (rg_tim_loop),
       .rg_car_loop_i (rg_car_loop),
@@ -265,6 +267,7 @@ module rb_top (
       .rg_ch_step_i  (rg_ch_step[RB_LANE_CH*32+:RB_LANE_CH*32]),
       .rg_uw_i       (rg_uw),
       .rg_det_thr_i  (rg_det_thr),
+      .rg_det_floor_i(rg_det_floor),
       .rg_hdr_thr_i  (rg_hdr_thr),
       .rg_tim_loop_i (rg_tim_loop),
       .rg_car_loop_i (rg_car_loop),
@@ -512,6 +515,7 @@ module rb_top (
       .rg_alarm_o          (rg_alarm),
       .rg_uw_o             (rg_uw),
       .rg_det_thr_o        (rg_det_thr),
+      .rg_det_floor_o      (rg_det_floor),
       .rg_hdr_thr_o        (rg_hdr_thr),
       .rg_tim_loop_o       (rg_tim_loop),
       .rg_car_loop_o       (rg_car_loop),

@@ -17,6 +17,7 @@
 #define RB_LOCK_THR         0x002Cu
 #define RB_PUNCT23          0x0030u
 #define RB_PUNCT34          0x0034u
+#define RB_DET_FLOOR        0x0038u
 #define RB_CRC_POLY         0x0040u
 #define RB_CRC_CFG          0x0044u
 #define RB_CRC_INIT         0x0048u

@@ -9,6 +9,7 @@ module rb_det #(
     input wire [63:0] rg_ch_epoch_i,
     input wire [63:0] rg_uw_i,
     input wire [15:0] rg_det_thr_i,
+    input wire [15:0] rg_det_floor_i,
     input wire [63:0] station_time_i,
     input wire tm_valid_i,
     input wire [4:0] tm_ch_i,
@@ -60,8 +61,9 @@ module rb_det #(
   localparam XY_W = 21;
   localparam MAG_W = 22;
   localparam ANGLE_W = 20;
+  localparam LEAST_W = 14;
   localparam META_W = RB_LCH_W + RB_EPOCH_W + 1 + RB_SYM_W + 1 + 1;
-  localparam DATA_W = ENERGY_W + QUARTIC_W + 1 + SEG_W;
+  localparam DATA_W = LEAST_W + ENERGY_W + QUARTIC_W + 1 + SEG_W;
 
   reg                   valid_s0;
   reg  [  RB_LCH_W-1:0] ch_s0;
@@ -83,6 +85,7 @@ module rb_det #(
   wire [ QUARTIC_W-1:0] quartic_s3;
   wire                  full_s3;
   wire [     SEG_W-1:0] seg_s3;
+  wire [   LEAST_W-1:0] least_s3;
   wire [      XY_W-1:0] d_re_s5;
   wire [      XY_W-1:0] d_im_s5;
   wire [      XY_W-1:0] c_re_s5;
@@ -146,7 +149,7 @@ module rb_det #(
     for (n = 2; n <= CTL_IN; n = n + 1) begin
       meta_q[n] <= meta_q[n-1];
     end
-    data_q[DATA_IN+1] <= {energy_s3, quartic_s3, full_s3, seg_s3};
+    data_q[DATA_IN+1] <= {least_s3, energy_s3, quartic_s3, full_s3, seg_s3};
     for (n = DATA_IN + 2; n <= CTL_IN; n = n + 1) begin
       data_q[n] <= data_q[n-1];
     end
@@ -178,6 +181,7 @@ module rb_det #(
       .rg_uw_i(rg_uw_i),
       .win_i  (win_s2),
       .seg_o  (seg_s3),
+      .least_o(least_s3),
       .d_re_o (d_re_s5),
       .d_im_o (d_im_s5)
   );
@@ -223,6 +227,7 @@ module rb_det #(
       .rg_ch_start_i   (rg_ch_start_i),
       .rg_ch_epoch_i   (rg_ch_epoch_i),
       .rg_det_thr_i    (rg_det_thr_i),
+      .rg_det_floor_i  (rg_det_floor_i),
       .station_time_i  (station_time_i),
       .sp_arm_valid_i  (sp_arm_valid_i),
       .sp_arm_ch_i     (sp_arm_ch_i),
@@ -236,7 +241,8 @@ module rb_det #(
       .it_tseq_i       (meta_ctl[1]),
       .it_final_i      (meta_ctl[0]),
       .it_full_i       (data_ctl[SEG_W]),
-      .it_energy_i     (data_ctl[DATA_W-1-:ENERGY_W]),
+      .it_least_i      (data_ctl[DATA_W-1-:LEAST_W]),
+      .it_energy_i     (data_ctl[DATA_W-LEAST_W-1-:ENERGY_W]),
       .it_quartic_i    (data_ctl[SEG_W+1+:QUARTIC_W]),
       .it_seg_i        (data_ctl[SEG_W-1:0]),
       .cd_mag_i        (cordic_mag),

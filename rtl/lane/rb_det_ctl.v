@@ -8,6 +8,7 @@ module rb_det_ctl #(
     input  wire [31:0] rg_ch_start_i,
     input  wire [63:0] rg_ch_epoch_i,
     input  wire [15:0] rg_det_thr_i,
+    input  wire [15:0] rg_det_floor_i,
     input  wire [63:0] station_time_i,
     input  wire        sp_arm_valid_i,
     input  wire [ 4:0] sp_arm_ch_i,
@@ -21,6 +22,7 @@ module rb_det_ctl #(
     input  wire        it_tseq_i,
     input  wire        it_final_i,
     input  wire        it_full_i,
+    input  wire [13:0] it_least_i,
     input  wire [15:0] it_energy_i,
     input  wire [24:0] it_quartic_i,
     input  wire [79:0] it_seg_i,
@@ -61,6 +63,7 @@ module rb_det_ctl #(
   localparam ENERGY_W = 16;
   localparam QUARTIC_W = 25;
   localparam SEG_W = 80;
+  localparam LEAST_W = 14;
   localparam STATE_W = 3;
   localparam COUNT_W = 3;
   localparam THR_W = 21;
@@ -97,8 +100,7 @@ module rb_det_ctl #(
   localparam F_LAST = F_COUNT + COUNT_W;
   localparam F_PREV = F_LAST + 1;
   localparam F_MAG = F_PREV + MAG_W;
-  localparam F_ENERGY = F_MAG + MAG_W;
-  localparam F_BEFORE = F_ENERGY + ENERGY_W;
+  localparam F_BEFORE = F_MAG + MAG_W;
   localparam F_AFTER = F_BEFORE + MAG_W;
   localparam F_SYM = F_AFTER + MAG_W;
   localparam F_PHASE = F_SYM + RB_SYM_W;
@@ -131,6 +133,7 @@ module rb_det_ctl #(
   reg                            tseq_s22;
   reg                            final_s22;
   reg                            full_s22;
+  reg     [         LEAST_W-1:0] least_s22;
   reg     [        ENERGY_W-1:0] energy_s22;
   reg     [       QUARTIC_W-1:0] quartic_s22;
   reg     [           SEG_W-1:0] seg_s22;
@@ -147,6 +150,7 @@ module rb_det_ctl #(
   reg                            tseq_s23;
   reg                            final_s23;
   reg                            full_s23;
+  reg     [         LEAST_W-1:0] least_s23;
   reg     [        ENERGY_W-1:0] energy_s23;
   reg     [       QUARTIC_W-1:0] quartic_s23;
   reg     [           SEG_W-1:0] seg_s23;
@@ -158,14 +162,13 @@ module rb_det_ctl #(
   reg     [       RB_FRAC_W-1:0] frac_s23;
   reg     [           ROW_W-1:0] row_s23;
   reg     [          PROD_W-1:0] thr_prod_s23;
-  reg     [          PROD_W-1:0] cand_prod_s23;
-  reg     [          PROD_W-1:0] best_prod_s23;
 
   // current context fields
   wire    [         STATE_W-1:0] state = row_s23[F_STATE+:STATE_W];
   wire    [         COUNT_W-1:0] count = row_s23[F_COUNT+:COUNT_W];
   wire                           last = row_s23[F_LAST];
   wire    [           MAG_W-1:0] prev_mag = row_s23[F_PREV+:MAG_W];
+  wire    [           MAG_W-1:0] best_mag = row_s23[F_MAG+:MAG_W];
   wire    [        RB_SYM_W-1:0] best_sym = row_s23[F_SYM+:RB_SYM_W];
   wire                           best_phase = row_s23[F_PHASE];
   wire    [       RB_FREQ_W-1:0] best_freq = row_s23[F_FREQ+:RB_FREQ_W];
@@ -176,6 +179,7 @@ module rb_det_ctl #(
 
   // decisions and the next context
   wire                           live_s23;
+  wire                           above_floor;
   wire                           crossing;
   wire                           better;
   wire    [        RB_SYM_W-1:0] to_gate;
@@ -302,6 +306,7 @@ module rb_det_ctl #(
     tseq_s22    <= it_tseq_i;
     final_s22   <= it_final_i;
     full_s22    <= it_full_i;
+    least_s22   <= it_least_i;
     energy_s22  <= it_energy_i;
     quartic_s22 <= it_quartic_i;
     seg_s22     <= it_seg_i;
@@ -323,33 +328,35 @@ module rb_det_ctl #(
   end
 
   always @(posedge clk) begin
-    ch_s23        <= ch_s22;
-    epoch_s23     <= epoch_s22;
-    phase_s23     <= phase_s22;
-    sym_s23       <= sym_s22;
-    tseq_s23      <= tseq_s22;
-    final_s23     <= final_s22;
-    full_s23      <= full_s22;
-    energy_s23    <= energy_s22;
-    quartic_s23   <= quartic_s22;
-    seg_s23       <= seg_s22;
-    take_s23      <= take_s22;
-    abort_s23     <= abort_s22;
-    len_s23       <= len_s22;
-    mag_s23       <= cd_mag_i;
-    angle_s23     <= cd_angle_i;
-    frac_s23      <= frac_s22;
-    row_s23       <= row_s22;
-    thr_prod_s23  <= thr_q * energy_s22;
-    cand_prod_s23 <= cd_mag_i * row_s22[F_ENERGY+:ENERGY_W];
-    best_prod_s23 <= row_s22[F_MAG+:MAG_W] * energy_s22;
+    ch_s23       <= ch_s22;
+    epoch_s23    <= epoch_s22;
+    phase_s23    <= phase_s22;
+    sym_s23      <= sym_s22;
+    tseq_s23     <= tseq_s22;
+    final_s23    <= final_s22;
+    full_s23     <= full_s22;
+    least_s23    <= least_s22;
+    energy_s23   <= energy_s22;
+    quartic_s23  <= quartic_s22;
+    seg_s23      <= seg_s22;
+    take_s23     <= take_s22;
+    abort_s23    <= abort_s22;
+    len_s23      <= len_s22;
+    mag_s23      <= cd_mag_i;
+    angle_s23    <= cd_angle_i;
+    frac_s23     <= frac_s22;
+    row_s23      <= row_s22;
+    thr_prod_s23 <= thr_q * energy_s22;
   end
 
   assign live_s23 = valid_s23 && rg_ch_enable_i[ch_s23]
       && (rg_ch_epoch_i[ch_s23*RB_EPOCH_W+:RB_EPOCH_W] == epoch_s23);
-  assign crossing = full_s23 && !final_s23 && (energy_s23 != 0)
-      && ({mag_s23, 16'd0} > thr_prod_s23);
-  assign better = full_s23 && !final_s23 && (cand_prod_s23 > best_prod_s23);
+  // A window with a segment at or below the power floor neither crosses nor competes in the
+  // pick. A payload tail followed by silence fills only some segments, and its ratio can clear
+  // the threshold at any total power.
+  assign above_floor = full_s23 && !final_s23 && ({2'b00, least_s23} > rg_det_floor_i);
+  assign crossing = above_floor && ({mag_s23, 16'd0} > thr_prod_s23);
+  assign better = above_floor && (mag_s23 > best_mag);
   assign to_gate = sym_s23 - gate;
 
   // The 16-symbol angle over 16 gives cycles per symbol; round to 16 fraction bits.
@@ -441,7 +448,6 @@ module rb_det_ctl #(
     if (take_best) begin
       next_row[F_LAST] = 1'b1;
       next_row[F_MAG+:MAG_W] = mag_s23;
-      next_row[F_ENERGY+:ENERGY_W] = energy_s23;
       next_row[F_BEFORE+:MAG_W] = prev_mag;
       next_row[F_AFTER+:MAG_W] = {MAG_W{1'b0}};
       next_row[F_SYM+:RB_SYM_W] = sym_s23;

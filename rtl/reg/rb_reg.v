@@ -24,6 +24,7 @@ module rb_reg #(
     output wire [63:0] rg_alarm_o,
     output wire [63:0] rg_uw_o,
     output wire [15:0] rg_det_thr_o,
+    output wire [15:0] rg_det_floor_o,
     output wire [7:0] rg_hdr_thr_o,
     output wire [31:0] rg_tim_loop_o,
     output wire [31:0] rg_car_loop_o,
@@ -153,6 +154,7 @@ module rb_reg #(
   reg [DATA_W-1:0] uw_lo_q;
   reg [DATA_W-1:0] uw_hi_q;
   reg [15:0] det_thr_q;
+  reg [15:0] det_floor_q;
   reg [7:0] hdr_thr_q;
   reg [DATA_W-1:0] tim_loop_q;
   reg [DATA_W-1:0] car_loop_q;
@@ -187,6 +189,7 @@ module rb_reg #(
       uw_lo_q        <= RB_UW_LO_RESET;
       uw_hi_q        <= RB_UW_HI_RESET;
       det_thr_q      <= RB_DET_THR_RESET[15:0];
+      det_floor_q    <= RB_DET_FLOOR_RESET[15:0];
       hdr_thr_q      <= RB_HDR_THR_RESET[7:0];
       tim_loop_q     <= RB_TIM_LOOP_RESET;
       car_loop_q     <= RB_CAR_LOOP_RESET;
@@ -209,6 +212,7 @@ module rb_reg #(
       if (write && addr == RB_REG_UW_LO) uw_lo_q <= pwdata;
       if (write && addr == RB_REG_UW_HI) uw_hi_q <= pwdata;
       if (write && addr == RB_REG_DET_THR) det_thr_q <= pwdata[15:0];
+      if (write && addr == RB_REG_DET_FLOOR) det_floor_q <= pwdata[15:0];
       if (write && addr == RB_REG_HDR_THR) hdr_thr_q <= pwdata[7:0];
       if (write && addr == RB_REG_TIM_LOOP) tim_loop_q <= pwdata & TIM_LOOP_MASK;
       if (write && addr == RB_REG_CAR_LOOP) car_loop_q <= pwdata & CAR_LOOP_MASK;
@@ -351,6 +355,7 @@ module rb_reg #(
       RB_REG_LOCK_THR: read_value = {16'd0, lock_thr_q};
       RB_REG_PUNCT23: read_value = {{(DATA_W - PUNCT_W) {1'b0}}, punct23_q};
       RB_REG_PUNCT34: read_value = {{(DATA_W - PUNCT_W) {1'b0}}, punct34_q};
+      RB_REG_DET_FLOOR: read_value = {16'd0, det_floor_q};
       RB_REG_CRC_POLY: read_value = crc_poly_q;
       RB_REG_CRC_CFG: begin
         read_value = {DATA_W{1'b0}};
@@ -402,6 +407,7 @@ module rb_reg #(
   // configuration outputs
   assign rg_uw_o          = {uw_hi_q, uw_lo_q};
   assign rg_det_thr_o     = det_thr_q;
+  assign rg_det_floor_o   = det_floor_q;
   assign rg_hdr_thr_o     = hdr_thr_q;
   assign rg_tim_loop_o    = tim_loop_q;
   assign rg_car_loop_o    = car_loop_q;
