@@ -33,7 +33,7 @@ Source layout
      - shared localparams (``rb_defs.vh``), the register map (``rb_regs.vh``) and generated
        constant tables, each naming its generator in ``scripts/``
    * - ``rtl/common``
-     - RAM wrappers and the reset synchronizer
+     - RAM wrappers, the reset synchronizer and the FIFO
    * - ``rtl/macros``
      - behavioural models of the ASAP7 RAM macros, for simulation only
    * - ``rtl/lane``

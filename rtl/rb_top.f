@@ -2,6 +2,7 @@
 rtl/common/rb_rst_sync.v
 rtl/common/rb_ram_1p.v
 rtl/common/rb_ram_1r1w.v
+rtl/common/rb_fifo.v
 rtl/lane/rb_ing.v
 rtl/lane/rb_tim_aaf.v
 rtl/lane/rb_tim_nco.v
@@ -44,7 +45,6 @@ rtl/par/rb_par_crc.v
 rtl/par/rb_par_enc.v
 rtl/par/rb_par_info.v
 rtl/par/rb_par_alarm.v
-rtl/par/rb_par_fifo.v
 rtl/par/rb_par.v
 rtl/rec/rb_rec_build.v
 rtl/rec/rb_rec_queue.v
@@ -52,7 +52,6 @@ rtl/rec/rb_rec_drop.v
 rtl/rec/rb_rec_adm.v
 rtl/rec/rb_rec_axi.v
 rtl/rec/rb_rec.v
-rtl/reg/rb_reg_fifo.v
 rtl/reg/rb_reg_evq.v
 rtl/reg/rb_reg_stat.v
 rtl/reg/rb_reg_irq.v

@@ -200,17 +200,7 @@ bind rb_reg rb_reg_chk #(
     .sweep(u_stat.sweep_q),
     .st_valid(st_valid_i),
     .port_full(u_stat.u_evq.port_full),
-    .port_count({
-      u_stat.u_evq.g_port[8].u_fifo.count_q,
-      u_stat.u_evq.g_port[7].u_fifo.count_q,
-      u_stat.u_evq.g_port[6].u_fifo.count_q,
-      u_stat.u_evq.g_port[5].u_fifo.count_q,
-      u_stat.u_evq.g_port[4].u_fifo.count_q,
-      u_stat.u_evq.g_port[3].u_fifo.count_q,
-      u_stat.u_evq.g_port[2].u_fifo.count_q,
-      u_stat.u_evq.g_port[1].u_fifo.count_q,
-      u_stat.u_evq.g_port[0].u_fifo.count_q
-    }),
+    .port_count(u_stat.u_evq.port_fill),
     .queue_count(u_stat.u_evq.count_q),
     .inc_valid(u_stat.inc_valid),
     .inc_take(u_stat.inc_take),
@@ -441,4 +431,17 @@ bind rb_hdr rb_load_probe u_fill_probe (
     .active    (1'b0),
     .fill_valid(write_h1),
     .fill      (fill_h1)
+);
+
+bind rb_fifo rb_fifo_chk #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_fifo_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push_i),
+    .pop  (pop_i),
+    .valid(valid_o),
+    .full (full_o),
+    .count(count_o)
 );

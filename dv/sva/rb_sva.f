@@ -1,4 +1,5 @@
 dv/sva/rb_axis_chk.sv
+dv/sva/rb_fifo_chk.sv
 dv/sva/rb_apb_chk.sv
 dv/sva/rb_axi_wr_chk.sv
 dv/sva/rb_car_chk.sv

@@ -374,10 +374,11 @@ module rb_par (
 
   wire [ITEM_W-1:0] out_item;
   /* verilator lint_off UNUSEDSIGNAL */
+  wire out_full;
   wire [HELD_W-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  rb_par_fifo #(
+  rb_fifo #(
       .WIDTH(ITEM_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
@@ -387,6 +388,7 @@ module rb_par (
       .push_data_i(item),
       .pop_i      (item_out),
       .valid_o    (pa_valid_o),
+      .full_o     (out_full),
       .data_o     (out_item),
       .count_o    (out_count)
   );

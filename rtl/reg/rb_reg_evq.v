@@ -32,12 +32,14 @@ module rb_reg_evq #(
   localparam [QCOUNT_W-1:0] QUEUE_SIZE = QUEUE_DEPTH;
   localparam [PORT_W-1:0] LAST_PORT = PORTS - 1;
   localparam [PORT_W:0] PORT_COUNT = PORTS;
+  localparam FILL_W = $clog2(PORT_DEPTH + 1);
 
   // one small FIFO per port takes events that arrive together
   wire [        PORTS-1:0] port_valid;
-  // port_full is read by the bound checker only
+  // port_full and port_fill are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        PORTS-1:0] port_full;
+  wire [ PORTS*FILL_W-1:0] port_fill;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        PORTS-1:0] port_pop;
   wire [PORTS*EVENT_W-1:0] port_event;
@@ -45,7 +47,7 @@ module rb_reg_evq #(
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      rb_reg_fifo #(
+      rb_fifo #(
           .WIDTH(EVENT_W),
           .DEPTH(PORT_DEPTH)
       ) u_fifo (
@@ -60,7 +62,8 @@ module rb_reg_evq #(
           .pop_i(port_pop[p]),
           .valid_o(port_valid[p]),
           .full_o(port_full[p]),
-          .data_o(port_event[p*EVENT_W+:EVENT_W])
+          .data_o(port_event[p*EVENT_W+:EVENT_W]),
+          .count_o(port_fill[p*FILL_W+:FILL_W])
       );
     end
   endgenerate

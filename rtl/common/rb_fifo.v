@@ -1,18 +1,19 @@
-// Event FIFO
-module rb_reg_fifo #(
+// Synchronous FIFO
+module rb_fifo #(
     parameter WIDTH   = 8,
     parameter DEPTH   = 4,
     parameter PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             push_i,
-    input  wire [WIDTH-1:0] push_data_i,
-    input  wire             pop_i,
-    output wire             valid_o,
-    output wire             full_o,
-    output wire [WIDTH-1:0] data_o
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               push_i,
+    input  wire [  WIDTH-1:0] push_data_i,
+    input  wire               pop_i,
+    output wire               valid_o,
+    output wire               full_o,
+    output wire [  WIDTH-1:0] data_o,
+    output wire [COUNT_W-1:0] count_o
 );
 
   localparam [31:0] LAST_INDEX = DEPTH - 1;
@@ -58,5 +59,6 @@ module rb_reg_fifo #(
   assign valid_o = count_q != 0;
   assign full_o  = count_q == FULL;
   assign data_o  = entry_q[read_q];
+  assign count_o = count_q;
 
 endmodule
