@@ -127,6 +127,8 @@ bind rb_det rb_det_chk #(
     .item_final(final_s0),
     .cordic_in (valid_q[CORDIC_IN]),
     .cordic_out(cordic_valid),
+    .ctl_in    (valid_q[CTL_IN]),
+    .ctl_keep  (u_ctl.keep_s21),
     .ctl_valid (u_ctl.valid_s22),
     .open      (u_ctl.open_s24),
     .rearm     (u_ctl.rearm_s24),

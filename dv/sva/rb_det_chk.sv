@@ -23,6 +23,8 @@ module rb_det_chk #(
     input logic                item_final,
     input logic                cordic_in,
     input logic                cordic_out,
+    input logic                ctl_in,
+    input logic                ctl_keep,
     input logic                ctl_valid,
     // peak pick and seeds
     input logic                open,
@@ -220,6 +222,11 @@ module rb_det_chk #(
   a_cordic_align :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_valid |-> cordic_out)
   else $error("det: CORDIC result out of step with the peak pick");
+
+  a_cordic_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cordic_out && !ctl_valid |-> $past(ctl_in && !ctl_keep))
+  else $error("det: CORDIC result unused without a dropped item");
 
   c_cordic_unused :
   cover property (@(posedge clk) disable iff (!rst_n) cordic_out && !ctl_valid);
