@@ -241,8 +241,9 @@ Seeds and burst information
 
 Arm events and channel start
    The header unit posts one arm event per burst (channel, abort flag and payload length in
-   symbols) into a per-channel mailbox, taken at the channel's next context read in any state. A
-   post in the clock of a take is kept for the next visit. When a channel is enabled, its
+   symbols) into a per-channel mailbox, taken at the channel's next context read in any state.
+   Outside wait and gated a taken event has no effect. A post in the clock of a take is kept for
+   the next visit. When a channel is enabled, its
    mailbox and derotation flag are cleared and its next visit to each history row and to the
    context starts from zero: armed, burst count 0, all magnitudes, sums, fill counts and stored
    outputs 0. The derotation and fraction rows are written before they are read, so they need no
