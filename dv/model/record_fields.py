@@ -27,17 +27,17 @@ SNR_TOLERANCE_DB = 0.125
 
 # Coarse frequency bounds and the station time latch window from the specification's Records:
 # frequency within 197 for a noiseless burst and 262 at Es/N0 10 dB, for a burst after at most
-# 150 us of exact-zero input; latch from 8.5 symbols plus 32 clocks to 11.5 symbols plus 160
-# clocks after the UW's last symbol enters, in round-robin order.
+# 150 us of exact-zero input; latch from 8 symbols to 12 symbols plus 320 clocks after the UW's
+# last symbol enters, in round-robin order.
 FREQ_TOLERANCE_NOISELESS = 197
 FREQ_TOLERANCE_10DB = 262
 FREQ_ESN0_DB = 10.0
 FREQ_SILENCE_SAMPLES = int(150e-6 * 11.25e6)
 CLOCK_HZ = 360e6
-LATCH_LOW_SYMBOLS = 8.5
-LATCH_LOW_CLOCKS = 32
-LATCH_HIGH_SYMBOLS = 11.5
-LATCH_HIGH_CLOCKS = 160
+LATCH_LOW_SYMBOLS = 8.0
+LATCH_LOW_CLOCKS = 0
+LATCH_HIGH_SYMBOLS = 12.0
+LATCH_HIGH_CLOCKS = 320
 LANE_PERIOD = 32
 
 # A lock bit is predicted only where the receiver's ratio is this factor clear of the threshold.
