@@ -148,12 +148,16 @@ def model_bursts(case, channel, symbol_rate, params):
     return receiver.run(samples)
 
 
-def snr_field(burst, noiseless):
+def snr_field(burst, noiseless, per_record):
     """Expected SNR field and its range in record units. The specification lets the field take
     from 0 to 32 header symbols, those after the block's own timing seed, so the range covers
-    the estimates of every such set, each widened by the stated tolerance."""
+    the estimates of every such set, each widened by the stated tolerance. In noise the range is
+    given only where the case asks for it, because the stated tolerance holds against the
+    block's own matched-filter outputs, and the model's differ from them."""
     if noiseless:
         return SNR_SATURATION, SNR_SATURATION, SNR_SATURATION
+    if not per_record:
+        return unknown("front_end_differs"), 0, 0
     if burst.snr_db is None:
         reason = unknown("model_gave_no_estimate")
         return reason, 0, 0
@@ -260,7 +264,7 @@ def burst_fields(case, index, rates, setup_ops):
                 fields["lock"] = reason
             else:
                 fields["snr"], fields["snr_low"], fields["snr_high"] = snr_field(
-                    match, case.channel_noiseless(c))
+                    match, case.channel_noiseless(c), bool(case.spec.get("snr_per_record")))
                 if quiet >= SILENCE_SAMPLES and not case.channel_noiseless(c):
                     fields["snr"] = unknown("agc_after_silence")
                 fields["lock"] = lock_field(match, params.lock_thr / 65536.0)
