@@ -289,6 +289,68 @@ def freq(args):
     return 0 if verdict == "PASS" else 1
 
 
+# SNR estimate ----------------------------------------------------------------
+
+FIELDS_LINE = re.compile(r"^ring: fields channel (\d+) burst (\d+) snr (-?\d+) model (\S+) ")
+SNR_ONE = 256.0
+
+
+def snr_fields(log):
+    """RTL and model SNR of every burst's first record in a run, in record units."""
+    out = []
+    with open(log) as handle:
+        for line in handle:
+            m = FIELDS_LINE.match(line)
+            if m:
+                model = None if m.group(4).startswith("?") else int(m.group(4))
+                out.append((int(m.group(1)), int(m.group(2)), int(m.group(3)), model))
+    return out
+
+
+def snr(args):
+    ok = True
+    for case, log in zip(args.files[0::2], args.files[1::2]):
+        with open(case) as handle:
+            spec = json.load(handle)
+        read_log(log)
+        rows = snr_fields(log)
+        name = os.path.splitext(os.path.basename(case))[0]
+        if len(rows) < args.minimum:
+            raise RunError("%s: %d bursts with a record, fewer than %d" % (log, len(rows), args.minimum))
+        rtl = np.array([r[2] for r in rows]) / SNR_ONE
+        if spec.get("noiseless"):
+            saturated = sum(r[2] == args.saturation for r in rows)
+            verdict = "PASS" if saturated == len(rows) else "MISS"
+            ok &= verdict == "PASS"
+            print("perf-snr: %s noiseless, %d bursts, RTL mean %.2f dB spread %.2f dB, %d read the "
+                  "saturation value 0x%04X, target all: %s"
+                  % (name, len(rows), np.mean(rtl), np.std(rtl), saturated, args.saturation, verdict))
+            continue
+        true_db = float(spec["esn0_db"])
+        paired = [r for r in rows if r[3] is not None]
+        if len(paired) < args.minimum:
+            raise RunError("%s: %d bursts with a model estimate, fewer than %d" % (log, len(paired), args.minimum))
+        outside = 0
+        with open(log) as handle:
+            outside = sum(1 for line in handle if re.match(r"^ERROR: ring: channel \d+ burst \d+ index 0: snr ", line))
+        rtl_paired = np.array([r[2] for r in paired]) / SNR_ONE
+        model = np.array([r[3] for r in paired]) / SNR_ONE
+        diff = rtl_paired - model
+        verdict = "PASS" if abs(np.mean(diff)) <= args.target else "MISS"
+        ok &= verdict == "PASS"
+        print("  %s: RTL mean %.2f dB spread %.2f dB (error against the true %.1f dB: mean %+.2f dB, rms "
+              "%.2f dB); floating-point mean %.2f dB spread %.2f dB"
+              % (name, np.mean(rtl), np.std(rtl), true_db, np.mean(rtl - true_db),
+                 math.sqrt(np.mean((rtl - true_db) ** 2)), np.mean(model), np.std(model)))
+        print("  %s: %d of %d bursts outside the per-record range (0 to 32 header symbols, 0.125 dB)"
+              % (name, outside, len(paired)))
+        print("perf-snr: Es/N0 %.1f dB, %d bursts, RTL minus floating-point mean %+.2f dB spread %.2f dB, "
+              "worst %+.2f dB, target mean within %.2f dB: %s"
+              % (true_db, len(paired), np.mean(diff), np.std(diff), diff[np.argmax(np.abs(diff))],
+                 args.target, verdict))
+    return 0 if ok else 1
+
+
 # false bursts ---------------------------------------------------------------
 
 def channel_samples(case_dir):
@@ -507,6 +569,12 @@ def main():
     p.add_argument("--margin", type=float, required=True)
     p.add_argument("--minimum", type=int, default=100, help="fewest bursts compared")
     p.add_argument("files", nargs="+", help="case folder and log, in pairs")
+    p = sub.add_parser("snr")
+    p.add_argument("--target", type=float, required=True, help="largest mean difference in dB")
+    p.add_argument("--saturation", type=lambda v: int(v, 0), required=True,
+                   help="SNR field of a noiseless burst")
+    p.add_argument("--minimum", type=int, default=20, help="fewest bursts a point")
+    p.add_argument("files", nargs="+", help="case description and log, in pairs")
     p = sub.add_parser("false")
     p.add_argument("--target", type=int, required=True)
     p.add_argument("case_dir")
@@ -522,7 +590,7 @@ def main():
     p.add_argument("log")
     p.add_argument("probe")
     args = parser.parse_args()
-    handler = {"reads": reads, "mer": mer, "detect": detect, "freq": freq, "false": false_bursts, "idle": idle,
+    handler = {"reads": reads, "mer": mer, "detect": detect, "freq": freq, "false": false_bursts, "idle": idle, "snr": snr,
                "jitter": jitter}[args.command]
     try:
         return handler(args)

@@ -19,10 +19,14 @@ PERF_MER_4M := perf_mer_4m_350 perf_mer_4m_380 perf_mer_4m_410 perf_mer_4m_440
 PERF_MER_1M := perf_mer_1m_380 perf_mer_1m_440
 PERF_DETECT := perf_detect_4m perf_detect_mixed
 PERF_FREQ := perf_freq_a perf_freq_b perf_freq_c perf_freq_d
+PERF_SNR := perf_snr_04 perf_snr_07 perf_snr_10 perf_snr_13 perf_snr_16 perf_snr_clean
 
-.PHONY: perf perf-mer perf-mer-1m perf-detect perf-freq perf-false perf-jitter perf-idle
+# SNR field of a noiseless burst, from the specification's Receiver parameters, SNR estimate.
+SNR_SATURATION ?= 0x1400
 
-perf: perf-mer perf-detect perf-freq perf-false perf-jitter perf-idle
+.PHONY: perf perf-mer perf-mer-1m perf-detect perf-freq perf-snr perf-false perf-jitter perf-idle
+
+perf: perf-mer perf-detect perf-freq perf-snr perf-false perf-jitter perf-idle
 
 # Build the testbenches without and with the loop probe. A change of the design or the
 # testbench rebuilds them and runs every case again.
@@ -78,6 +82,13 @@ perf-detect: $(PERF_DETECT:%=$(PERF_LOGS)/%.log)
 perf-freq: $(PERF_FREQ:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) freq --margin 25 \
 	  $(foreach c,$(PERF_FREQ),$(PERF_CASES)/$(c) $(PERF_LOGS)/$(c).log)
+
+# Compare the SNR field of every burst with the floating-point estimate on the same samples, and
+# with the true Es/N0. The mean difference must be within 0.5 dB at every point, and every
+# noiseless burst must read the saturation value.
+perf-snr: $(PERF_SNR:%=$(PERF_LOGS)/%.log)
+	$(PYTHON) $(PERF_SCRIPT) snr --target 0.5 --saturation $(SNR_SATURATION) \
+	  $(foreach c,$(PERF_SNR),$(TOP_CASE_SRC)/$(c).json $(PERF_LOGS)/$(c).log)
 
 perf-false: $(PERF_LOGS)/perf_false.log
 	$(PYTHON) $(PERF_SCRIPT) false --target 2 $(PERF_CASES)/perf_false $(PERF_LOGS)/perf_false.log
