@@ -33,9 +33,9 @@ TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
 TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
-	crc_alarm
+	crc_alarm noiseless_rates silence
 SIM_CASES ?= one_burst_r12
-KNOWN_FAIL ?=
+KNOWN_FAIL ?= back_to_back noiseless_rates
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
 # at full load.

@@ -45,7 +45,8 @@ README's known issues.
        0.02% accuracy and ±3.1% pull-in.
      - ``perf-freq``: coarse frequency error over ±1% at 2 dB on 200 bursts, 0.0805% of the
        symbol rate rms in the RTL and in the floating-point receiver on the same bursts.
-       ``offsets_10db`` decodes bursts at ±1% offset at 10 dB.
+       ``offsets_10db`` decodes bursts at ±1% offset at 10 dB, and every record's frequency
+       field is checked against the true offset.
    * - 4
      - A data-aided training loop started near 180 degrees locks to 0 within the UW, and a π flip
        from the UW correlation sign then inverts a correct lock. Every message of the burst

@@ -87,6 +87,113 @@ that software reads from the ring, the checker confirms that:
   increase, and every burst has exactly N records;
 - the station time lies between the start of the lanes and the write response.
 
+Model fields
+   The model also writes ``fields.txt`` beside ``expected.txt``, with the fields that the
+   message bits do not give for each expected record. Every matched record is compared with them:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - field
+        - expected value
+        - allowed difference
+      * - SNR
+        - 0x1400 on a noiseless channel. In a case with ``snr_per_record``, the floating-point
+          receiver's estimate on the same input samples, by the formula of the interface
+          specification (section Receiver parameters, SNR estimate) over the first 96 payload
+          symbols and the last n header symbols
+        - none on a noiseless channel; otherwise from the lowest to the highest estimate for n
+          from 0 to 32, widened by the tolerance of that section, because the specification
+          leaves n to the block's own seed latency
+      * - coarse frequency
+        - the burst's true carrier offset in cycles per symbol of its own clock
+        - the tolerance of the interface specification (section Records) for a noiseless
+          channel, and its tolerance at Es/N0 10 dB for a channel at 10 dB or more
+      * - lock
+        - the lock rule applied by the floating-point receiver at the first payload symbol
+        - none
+      * - alarm
+        - the alarm windows applied to the CRC results of the channel's expected messages,
+          counted from its first message after the enable, with its ``CH_ALARM`` threshold and
+          window
+        - none
+      * - channel bit errors
+        - 0 on a noiseless channel
+        - none
+      * - station time
+        - the clock at which the first sample after the centre of the UW's last symbol was
+          accepted
+        - the latch window of section Records at the burst's symbol rate; in an order other
+          than round robin, one lane period more for each of the channel's samples in the
+          window, because each can be held that long
+
+   A field that the model cannot predict for a record is written as ``?reason``. The checker
+   counts it, and the run prints for every field the records compared and, by reason, the
+   records left out. It also prints one line per burst with the SNR, frequency and lock of its
+   first record beside the model's values and the measured station time delay, which the
+   ``perf-snr`` run reads.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - reason
+        - fields
+        - why the model has no value
+      * - ``channel_reconfigured``
+        - SNR, lock
+        - one floating-point receiver cannot follow a channel whose symbol rate changes
+      * - ``model_missed_burst``
+        - SNR, lock
+        - the floating-point receiver declared no burst with an accepted header within 3
+          symbols of the sent UW
+      * - ``near_lock_threshold``
+        - lock
+        - the receiver's ratio a/b at the first payload symbol lies within a factor of 2 of the
+          threshold, where the block's fixed-point detector may decide either way
+      * - ``noise_may_fail_crc``
+        - alarm
+        - in a case matched by message, noise can fail a CRC that the model does not know of;
+          with a threshold of at least the window the alarm is predicted clear
+      * - ``burst_may_be_cut``
+        - alarm
+        - after a burst that an overflow or a disable can cut, the messages checked are not
+          known
+      * - ``alarm_across_enables``, ``alarm_written_in_run``
+        - alarm
+        - the specification does not say whether an enable clears the alarm bit, and a timed
+          register write changes the alarm settings or clears the bit
+      * - ``noise``
+        - channel bit errors
+        - the count depends on the block's own soft values and erasures
+      * - ``front_end_differs``
+        - SNR
+        - a noisy channel in a case without ``snr_per_record``. The stated tolerance holds
+          against the block's own matched-filter outputs, which the ports do not show, and the
+          floating-point receiver's outputs differ from them (AGC law, anti-alias filter, timing
+          loop). At 10 dB their difference has a standard deviation of 0.27 dB, and 5 of 40
+          bursts of ``perf-snr`` fall outside the per-record range, so ``perf-snr`` checks the
+          mean instead
+      * - ``agc_after_silence``
+        - SNR
+        - a noisy burst follows 256 or more input samples of exactly zero; the floating-point
+          AGC settles about three times faster than the block's, so the two see a different
+          amplitude drift over the estimate's symbols
+      * - ``after_long_silence``
+        - frequency
+        - the burst follows more than 150 µs of exact-zero input, beyond which the specification
+          gives no bound
+      * - ``below_10db``
+        - frequency
+        - the specification bounds the frequency per burst only without noise and at Es/N0
+          10 dB or more
+      * - ``lane_gaps``
+        - station time
+        - random idle clocks on the lanes, which the latch window does not cover
+      * - ``model_gave_no_estimate``, ``message_not_modelled``
+        - SNR, alarm
+        - the receiver decoded no payload, or the message has no place in the alarm count;
+          neither occurs in the cases of ``make test``
+
 When ``exact`` is 1, each record must also equal the next expected record of its channel in every
 field of ``expected.txt``: burst sequence number, index, count, rate, spare bit, all 256 message
 bits and CRC pass. A record of a channel with no expected record left is an error, and every
@@ -236,6 +343,18 @@ must parse, or the run fails.
           case's largest burst
       * - ``A <clocks>``
         - the memory holds ``awready`` and ``wready`` low for that many clocks
+
+``fields.txt``
+   One line per line of ``expected.txt``, in the same order: ``<channel> <enable> <burst_seq>
+   <index> <snr> <snr_low> <snr_high> <frequency> <frequency_tolerance> <lock> <alarm>
+   <bit_errors> <uw_line> <time_low> <time_high>``. The first four must repeat the expected
+   record's. SNR and frequency are in record units, and the SNR field must lie from
+   ``snr_low`` to ``snr_high``, where ``snr`` is the model's estimate over the header symbols
+   after its own seed. ``uw_line`` is the lane line of the first sample after the centre of the
+   burst's last UW symbol, and the station time, counted in clocks, must lie from ``time_low``
+   to ``time_high`` clocks after that sample was accepted. A value may be
+   ``?reason`` where the model has none (see Model fields). A missing file, a line that does not
+   parse or a line that does not follow ``expected.txt`` fails the run.
 
 ``records_ch<c>.txt``
    Written by the testbench with ``dump_channel c``: every record of the channel read from the
@@ -413,6 +532,25 @@ target, and must be listed in the README's known issues.
      - noiseless eight-message rate-1/2 bursts at full level with all-zero, all-one and random
        messages
      - bit-exact records over 2,054 steps
+   * - ``crc_alarm``
+     - two channels with their own alarm threshold and window, one with three CRC failures in
+       its first window and one with a failure in each of two windows
+     - alarm bit of every record, ``ALARM_LO``, ``CH_STATUS.ALARM`` and the ``ALARM`` cause,
+       cleared by software
+   * - ``noiseless_rates``
+     - noiseless bursts on twelve channels at 1, 1.5, 2, 2.5, 3 and 4 Msym/s and at both edges
+       of every anti-alias filter band (``CH_STEP`` bits 31:24 at 0x3F and 0x40, 0x5A and 0x5B,
+       0x7F and 0x80), all-zero messages with one flipped bit after a run of up to 1,491 equal
+       trellis steps, all-one messages with isolated flipped bits, random messages with a
+       corrupted CRC, carrier offsets of ±1% and clock offsets of ±100 ppm of alternating sign
+     - bit-exact records with every model field, ``BIT_ERRORS`` 0 and the other statistics
+       counters of every channel
+   * - ``silence``
+     - input samples of exactly zero before, between and after bursts, on noiseless channels at
+       4 and 1 Msym/s and on channels at 2.5 and 1.40625 Msym/s with noise only over each burst,
+       and two enabled channels whose samples stay zero throughout
+     - ``DETECTED`` equal to the bursts sent on every channel, bit-exact records, statistics
+       counters
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 
@@ -445,9 +583,14 @@ that the model can predict, ``LANE_ERR``, ``RING_RSVD`` 0 and the interrupt caus
 ``RECORDS`` and ``ALARM``.
 
 The receiver's figures are measured by the performance targets (``make perf-mer``,
-``perf-mer-1m``, ``perf-detect``, ``perf-false``, ``perf-jitter``, ``perf-idle`` and
-``perf-freq``), which run outside CI and print each figure beside its target. A check that a
-disable meets a chunk in the decoder is not written, because the ports do not show it.
+``perf-mer-1m``, ``perf-detect``, ``perf-false``, ``perf-jitter``, ``perf-idle``,
+``perf-freq`` and ``perf-snr``), which run outside CI and print each figure beside its target.
+``perf-snr`` runs eight channels at 4 Msym/s with five one-message bursts each at Es/N0 4, 7, 10,
+13 and 16 dB and without noise. It prints the SNR field's mean and spread against the true Es/N0
+and against the floating-point estimate on the same samples, and passes when the mean difference
+from the floating-point estimate is within 0.5 dB at every point and every noiseless burst reads
+the saturation value. A check that a disable meets a chunk in the decoder is not written,
+because the ports do not show it.
 
 Cover points
 ------------

@@ -10,6 +10,13 @@ module rb_ring_chk
   expected_t       expected_all             [       $];
   expected_t       pending                  [Channels] [$];
   bit              found                    [       $];
+  model_fields_t   model_fields             [       $];
+
+  // model field comparisons: records compared and not predicted, by field and reason
+  int              field_compared           [string];
+  int              field_unknown            [string];
+  longint          latch_low;
+  longint          latch_high;
 
   // settings
   bit              exact = 1;
@@ -126,6 +133,87 @@ module rb_ring_chk
       ok = 0;
     end
     $display("ring: %0d expected records from %s", expected_all.size(), path);
+    if (ok) load_fields(path, ok);
+  endtask
+
+  // Read fields.txt beside expected.txt: the model's fields of every expected record, in order.
+  task automatic load_fields(input string expected_path, output bit ok);
+    int fd;
+    int number;
+    string path;
+    string line;
+    string words[$];
+    ok = 1;
+    model_fields.delete();
+    if (expected_path.len() < 12 || expected_path.substr(
+            expected_path.len() - 12, expected_path.len() - 1
+        ) != "expected.txt") begin
+      fail($sformatf("%s is not named expected.txt, so fields.txt cannot be found", expected_path));
+      ok = 0;
+      return;
+    end
+    path = {expected_path.substr(0, expected_path.len() - 13), "fields.txt"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      ok = 0;
+      return;
+    end
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      model_fields_t entry;
+      longint value[4];
+      bit parsed;
+      number++;
+      if (is_blank_or_comment(line)) continue;
+      split_words(line, words);
+      parsed = words.size() == 15;
+      if (parsed) begin
+        for (int k = 0; k < 4; k++) parsed &= parse_dec(words[k], value[k]);
+        parsed &= parse_predicted(words[4], entry.snr) || entry.snr.reason.len() > 0;
+        parsed &= parse_dec(words[5], entry.snr_low);
+        parsed &= parse_dec(words[6], entry.snr_high);
+        parsed &= parse_predicted(words[7], entry.frequency) || entry.frequency.reason.len() > 0;
+        parsed &= parse_dec(words[8], entry.frequency_tolerance);
+        parsed &= parse_predicted(words[9], entry.lock) || entry.lock.reason.len() > 0;
+        parsed &= parse_predicted(words[10], entry.alarm) || entry.alarm.reason.len() > 0;
+        parsed &= parse_predicted(words[11], entry.bit_errors) || entry.bit_errors.reason.len() > 0;
+        parsed &= parse_predicted(words[12], entry.uw_line) || entry.uw_line.reason.len() > 0;
+        parsed &= parse_dec(words[13], entry.time_low);
+        parsed &= parse_dec(words[14], entry.time_high);
+      end
+      if (parsed) begin
+        int n;
+        n = model_fields.size();
+        parsed = n < expected_all.size() && value[0] == longint'(expected_all[n].channel)
+            && value[1] == longint'(expected_all[n].enable)
+            && value[2] == longint'(expected_all[n].burst_seq)
+            && value[3] == longint'(expected_all[n].index) && entry.snr_low <= entry.snr_high
+            && entry.frequency_tolerance >= 0 && entry.time_low <= entry.time_high;
+      end
+      if (!parsed) begin
+        fail($sformatf(
+             "%s line %0d cannot be parsed or does not follow expected.txt: %s", path, number, line
+             ));
+        ok = 0;
+        break;
+      end
+      entry.channel = int'(value[0]);
+      entry.enable = int'(value[1]);
+      entry.burst_seq = int'(value[2]);
+      entry.index = int'(value[3]);
+      entry.file_line = number;
+      model_fields.push_back(entry);
+    end
+    $fclose(fd);
+    if (ok && model_fields.size() != expected_all.size()) begin
+      fail($sformatf(
+           "%s lists %0d records, expected.txt %0d", path, model_fields.size(), expected_all.size()
+           ));
+      ok = 0;
+    end
   endtask
 
   // Forget every record seen, for a new pass after a reset.
@@ -165,8 +253,127 @@ module rb_ring_chk
              ));
         ok = 0;
       end
+      if (model_fields[n].uw_line.known && !rb_tb.line_has_channel(
+              lane, model_fields[n].uw_line.value, expected_all[n].channel
+          )) begin
+        fail($sformatf(
+             "fields.txt line %0d: UW line %0d of lane %0d is not a sample of channel %0d",
+             model_fields[n].file_line,
+             model_fields[n].uw_line.value,
+             lane,
+             expected_all[n].channel
+             ));
+        ok = 0;
+      end
     end
   endtask
+
+  // Compare one field with the model's value within a tolerance, or count it as not predicted.
+  function automatic void compare_field(input string name, input longint got,
+                                        input predicted_t want, input longint tolerance,
+                                        input record_fields_t record);
+    compare_range(name, got, want, want.value - tolerance, want.value + tolerance, record);
+  endfunction
+
+  // Compare one field with the model's range, or count it as not predicted.
+  function automatic void compare_range(input string name, input longint got,
+                                        input predicted_t want, input longint low,
+                                        input longint high, input record_fields_t record);
+    if (!want.known) begin
+      string key;
+      key = {name, " (", want.reason, ")"};
+      if (!field_unknown.exists(key)) field_unknown[key] = 0;
+      field_unknown[key]++;
+      return;
+    end
+    if (!field_compared.exists(name)) field_compared[name] = 0;
+    field_compared[name]++;
+    if (got < low || got > high) begin
+      fail($sformatf(
+           "channel %0d burst %0d index %0d: %s %0d, model %0d (%0d to %0d)",
+           record.channel,
+           record.burst_seq,
+           record.index,
+           name,
+           got,
+           want.value,
+           low,
+           high
+           ));
+    end
+  endfunction
+
+  // Show a predicted value, or its reason.
+  function automatic string show(input predicted_t field);
+    return field.known ? $sformatf("%0d", field.value) : {"?", field.reason};
+  endfunction
+
+  // Compare the fields that the model predicts: SNR, frequency, lock, alarm, bit errors and the
+  // station time against the clock at which the UW's last symbol was accepted.
+  function automatic void check_model_fields(input record_fields_t got, input int n);
+    model_fields_t want;
+    longint accepted;
+    longint delay;
+    want = model_fields[n];
+    compare_range("snr", longint'(got.snr), want.snr, want.snr_low, want.snr_high, got);
+    compare_field("frequency", longint'(got.frequency), want.frequency, want.frequency_tolerance,
+                  got);
+    compare_field("lock", longint'(got.lock), want.lock, 0, got);
+    compare_field("alarm", longint'(got.alarm), want.alarm, 0, got);
+    compare_field("bit_errors", longint'(got.bit_errors), want.bit_errors, 0, got);
+    if (!want.uw_line.known) begin
+      compare_field("station_time", 0, want.uw_line, 0, got);
+      return;
+    end
+    accepted = rb_tb.line_accept(got.channel / LaneChannels, want.uw_line.value);
+    if (accepted < 0) begin
+      fail($sformatf(
+           "channel %0d burst %0d: UW line %0d was never accepted",
+           got.channel,
+           got.burst_seq,
+           want.uw_line.value
+           ));
+      return;
+    end
+
+    // Place the latch clock against the clock of the UW's last sample.
+    delay = longint'(got.station_time - time_base) - accepted;
+    if (got.index == 0) begin
+      $display(
+          "ring: fields channel %0d burst %0d snr %0d model %s frequency %0d model %s lock %0d model %s station time %0d",
+          got.channel, want.burst_seq, got.snr, show(want.snr), got.frequency, show(want.frequency
+          ), got.lock, show(want.lock), delay);
+    end
+    if (!field_compared.exists("station_time")) field_compared["station_time"] = 0;
+    field_compared["station_time"]++;
+    if (field_compared["station_time"] == 1 || delay < latch_low) latch_low = delay;
+    if (field_compared["station_time"] == 1 || delay > latch_high) latch_high = delay;
+    if (delay < want.time_low || delay > want.time_high) begin
+      fail($sformatf(
+           "channel %0d burst %0d index %0d: station time %0d clocks after the UW's last sample, model %0d to %0d",
+           got.channel,
+           got.burst_seq,
+           got.index,
+           delay,
+           want.time_low,
+           want.time_high
+           ));
+    end
+  endfunction
+
+  // Print how many records each model field was compared on, and what was not predicted.
+  function automatic void report_fields();
+    foreach (field_compared[name]) begin
+      $display("ring: %s compared with the model on %0d records", name, field_compared[name]);
+    end
+    foreach (field_unknown[key]) begin
+      $display("ring: %s not predicted by the model on %0d records", key, field_unknown[key]);
+    end
+    if (field_compared.exists("station_time")) begin
+      $display("ring: station time %0d to %0d clocks after the UW's last sample", latch_low,
+               latch_high);
+    end
+  endfunction
 
   // Compare a record with the expected one, field by field.
   function automatic bit same(input record_fields_t got, input expected_t want, input bit report);
@@ -350,9 +557,9 @@ module rb_ring_chk
     check_fields(got, time_base + response_at);
     check_burst(got);
     if (got.channel == dump_channel && dump_fd != 0) begin
-      $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %08h %064h %0d", got.burst_seq,
-                got.index, got.count, got.rate, got.spare, got.crc_pass, got.lock, got.alarm,
-                got.bit_errors, got.snr, got.frequency, got.check_value, got.message,
+      $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %08h %064h %0d",
+                got.burst_seq, got.index, got.count, got.rate, got.spare, got.crc_pass, got.lock,
+                got.alarm, got.bit_errors, got.snr, got.frequency, got.check_value, got.message,
                 got.station_time - time_base - lanes_start);
     end
     n = match(got, slot);
@@ -361,6 +568,7 @@ module rb_ring_chk
       return;
     end
     matched++;
+    check_model_fields(got, n);
 
     // Measure latency from the last sample of the burst. Records before the last one
     // may be written while the burst is still arriving, which meets the bound.
@@ -442,8 +650,8 @@ module rb_ring_chk
     end
     $display("ring: channel %0d enable %0d ended, %0d expected records not written", c,
              channel_enable[c], dropped);
-    open[c] = 0;
-    seen[c] = 0;
+    open[c]   = 0;
+    seen[c]   = 0;
     closed[c] = 0;
     channel_enable[c]++;
   endfunction
@@ -539,6 +747,7 @@ module rb_ring_chk
     end
     $display("ring: %0d records, %0d matched, %0d unmatched, %0d of %0d expected not found",
              records, matched, unmatched, missing, expected_all.size());
+    report_fields();
     if (last_response > first_response) begin
       $display("ring: %0d records from clock %0d to %0d, %.1f Mbit/s of messages", records,
                first_response, last_response,

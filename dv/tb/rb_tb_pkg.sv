@@ -27,6 +27,33 @@ package rb_tb_pkg;
     int file_line;
   } expected_t;
 
+  // one predicted field of fields.txt, or the reason it is not predicted
+  typedef struct {
+    bit     known;
+    longint value;
+    string  reason;
+  } predicted_t;
+
+  // one line of fields.txt
+  typedef struct {
+    int         channel;
+    int         enable;
+    int         burst_seq;
+    int         index;
+    predicted_t snr;
+    longint     snr_low;
+    longint     snr_high;
+    predicted_t frequency;
+    longint     frequency_tolerance;
+    predicted_t lock;
+    predicted_t alarm;
+    predicted_t bit_errors;
+    predicted_t uw_line;
+    longint     time_low;
+    longint     time_high;
+    int         file_line;
+  } model_fields_t;
+
   // presence of an expected burst; 1 (all or none) needs no name of its own
   localparam int PresenceRequired = 0;
   localparam int PresencePrefix = 2;
@@ -133,6 +160,19 @@ package rb_tb_pkg;
       digits++;
     end
     return digits;
+  endfunction
+
+  // Parse a predicted value: a signed decimal, or ?reason where the model has none.
+  function automatic bit parse_predicted(input string word, output predicted_t field);
+    field.known  = 0;
+    field.value  = 0;
+    field.reason = "";
+    if (word.len() > 1 && word.getc(0) == "?") begin
+      field.reason = word.substr(1, word.len() - 1);
+      return 1;
+    end
+    field.known = parse_dec(word, field.value);
+    return field.known;
   endfunction
 
   // True for a line that holds only a comment or nothing.
