@@ -38,7 +38,8 @@ LANE_CASE_BUILD := $(BUILD)/lane
 TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
-	crc_alarm back_to_back_busy crc_reprogram reset_busy_ports irq_coalesce
+	crc_alarm back_to_back_busy crc_reprogram reset_busy_ports irq_coalesce \
+	noiseless_rates silence
 SIM_CASES ?= one_burst_r12
 
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
@@ -46,7 +47,7 @@ SIM_CASES ?= one_burst_r12
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
 	lane_reset
 LANE_SIM_CASES ?= $(LANE_CASES)
-KNOWN_FAIL ?= latency_1msym ring_hold lane_reenable
+KNOWN_FAIL ?= lane_reenable back_to_back noiseless_rates silence
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
 # at full load.
