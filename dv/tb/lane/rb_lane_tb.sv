@@ -11,6 +11,7 @@ module rb_lane_tb;
   // register reset values
   localparam bit [63:0] UwReset = 64'h4314F472_5BB357E0;
   localparam bit [31:0] DetThrReset = 32'h0000_3800;
+  localparam bit [31:0] DetFloorReset = 32'h0000_0020;
   localparam bit [31:0] HdrThrReset = 32'h0000_0060;
   localparam bit [31:0] TimLoopReset = 32'h000D_1007;
   localparam bit [31:0] CarLoopReset = 32'h0800_0801;
@@ -24,6 +25,7 @@ module rb_lane_tb;
   localparam int RegUwLo = 'h010;
   localparam int RegUwHi = 'h014;
   localparam int RegDetThr = 'h018;
+  localparam int RegDetFloor = 'h038;
   localparam int RegHdrThr = 'h01C;
   localparam int RegTimLoop = 'h020;
   localparam int RegCarLoop = 'h024;
@@ -53,6 +55,7 @@ module rb_lane_tb;
   logic   [1023:0] ch_step;
   logic   [  63:0] uw;
   logic   [  31:0] det_thr;
+  logic   [  31:0] det_floor;
   logic   [  31:0] hdr_thr;
   logic   [  31:0] tim_loop;
   logic   [  31:0] car_loop;
@@ -135,6 +138,7 @@ module rb_lane_tb;
       .rg_ch_step_i   (ch_step),
       .rg_uw_i        (uw),
       .rg_det_thr_i   (det_thr[15:0]),
+      .rg_det_floor_i (det_floor[15:0]),
       .rg_hdr_thr_i   (hdr_thr[7:0]),
       .rg_tim_loop_i  (tim_loop),
       .rg_car_loop_i  (car_loop),
@@ -449,6 +453,7 @@ module rb_lane_tb;
       RegUwLo: uw[31:0] <= data;
       RegUwHi: uw[63:32] <= data;
       RegDetThr: det_thr <= data & 32'h0000_FFFF;
+      RegDetFloor: det_floor <= data & 32'h0000_FFFF;
       RegHdrThr: hdr_thr <= data & 32'h0000_00FF;
       RegTimLoop: tim_loop <= data & 32'h001F_1F1F;
       RegCarLoop: car_loop <= data & 32'hFFFF_1F1F;
@@ -474,6 +479,7 @@ module rb_lane_tb;
     ch_step   <= {Channels{StepReset}};
     uw        <= UwReset;
     det_thr   <= DetThrReset;
+    det_floor <= DetFloorReset;
     hdr_thr   <= HdrThrReset;
     tim_loop  <= TimLoopReset;
     car_loop  <= CarLoopReset;
