@@ -648,6 +648,15 @@ the value before or after the increment, and the increment is never lost. A clea
 clock as an increment leaves the counter at 0 or at the increment; the order is free. The sweep
 after reset clears every counter.
 
+CRC alarm
+   The parity unit counts each channel's checked messages in consecutive windows of W messages
+   (``CH_ALARM``). The first window starts with the first message checked after
+   ``CH_CTRL.ENABLE`` is set. A message counts when its CRC check completes while its channel is
+   enabled, whether or not its record is later admitted to the ring. The failure that takes a
+   window's failure count past T sets the channel's alarm bit (``ALARM_LO`` or ``ALARM_HI`` and
+   ``CH_STATUS.ALARM``) and the ``ALARM`` cause, once per window. The bit stays set until software
+   clears it, and the record of that message already carries it.
+
 Channel configuration
 ---------------------
 
