@@ -13,3 +13,4 @@ dv/sva/rb_sbuf_chk.sv
 dv/sva/rb_dec_chk.sv
 dv/sva/rb_load_probe.sv
 dv/sva/rb_bind.sv
+dv/sva/rb_cover.sv
