@@ -50,11 +50,27 @@ VL_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
 	--x-assign unique --x-initial unique -j $(JOBS)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# The test builds count line and branch points of the design and the cover points, and each run
+# leaves its counts beside its result for make coverage. COVERAGE=0 builds without them.
+COVERAGE ?= 1
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_BUILD := $(BUILD)/coverage
+ifeq ($(COVERAGE),1)
+VL_TEST_FLAGS := $(VL_BUILD_FLAGS) --coverage-line --coverage-user dv/coverage/rb_cov.vlt
+VL_COV_RUN = +verilator+coverage+file+$(@:.result=.dat)
+else
+VL_TEST_FLAGS := $(VL_BUILD_FLAGS)
+VL_COV_RUN =
+endif
+COV_TESTS = $(UNITS:%=%.unit-verilator) $(TOP_CASES:%=%.top-verilator)
+# Cover points that no test reaches yet, each in the README's known issues.
+COVER_KNOWN ?=
+
 TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim)
 
-.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab formal mutants tool-versions \
-	tools-present clean FORCE
+.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab coverage formal mutants \
+	mutant-proofs tool-versions tools-present clean FORCE
 
 all: lint test elab
 
@@ -138,7 +154,7 @@ test-runs: $(TEST_NAMES:%=$(RESULTS)/%.result)
 $(TB_BIN): FORCE
 	@echo "build rb_tb in Verilator"
 	@mkdir -p $(TB_BUILD)
-	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_tb -f $(TB_LIST) --Mdir $(TB_BUILD) -o rb_tb \
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module rb_tb -f $(TB_LIST) --Mdir $(TB_BUILD) -o rb_tb \
 	  > $(TB_BUILD)/build.log 2>&1 || { tail -n 20 $(TB_BUILD)/build.log; exit 1; }
 
 # Generate a case with the reference model.
@@ -146,7 +162,7 @@ $(TOP_CASE_BUILD)/%/expected.txt: $(TOP_CASE_SRC)/%.json $(wildcard dv/model/*.p
 	$(PYTHON) dv/model/rbgen.py $< $(TOP_CASE_BUILD)/$*
 
 $(RESULTS)/%.top-verilator.result: $(TOP_CASE_BUILD)/%/expected.txt $(TB_BIN) FORCE
-	$(call run_test,$*.top-verilator,$(TB_BIN) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED) $(VL_RUN_FLAGS),rb_tb)
+	$(call run_test,$*.top-verilator,$(TB_BIN) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED) $(VL_RUN_FLAGS) $(VL_COV_RUN),rb_tb)
 
 $(RESULTS)/%.top-sim.result: $(TOP_CASE_BUILD)/%/expected.txt FORCE
 	$(call run_test,$*.top-sim,$(call SIM_RUN,$(TB_LIST),rb_tb,$(SEED)) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED),rb_tb)
@@ -155,11 +171,11 @@ $(RESULTS)/%.top-sim.result: $(TOP_CASE_BUILD)/%/expected.txt FORCE
 $(UNIT_BUILD)/%/unit_tb: FORCE
 	@echo "build $*_tb in Verilator"
 	@mkdir -p $(UNIT_BUILD)/$*
-	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module $*_tb -f dv/tb/unit/$*_tb.f --Mdir $(UNIT_BUILD)/$* -o unit_tb \
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module $*_tb -f dv/tb/unit/$*_tb.f --Mdir $(UNIT_BUILD)/$* -o unit_tb \
 	  > $(UNIT_BUILD)/$*/build.log 2>&1 || { tail -n 20 $(UNIT_BUILD)/$*/build.log; exit 1; }
 
 $(RESULTS)/%.unit-verilator.result: $(UNIT_BUILD)/%/unit_tb FORCE
-	$(call run_test,$*.unit-verilator,$(UNIT_BUILD)/$*/unit_tb +seed=$(SEED) $(VL_RUN_FLAGS),$*)
+	$(call run_test,$*.unit-verilator,$(UNIT_BUILD)/$*/unit_tb +seed=$(SEED) $(VL_RUN_FLAGS) $(VL_COV_RUN),$*)
 
 $(RESULTS)/%.unit-sim.result: FORCE
 	$(call run_test,$*.unit-sim,$(call SIM_RUN,dv/tb/unit/$*_tb.f,$*_tb,$(SEED)) +seed=$(SEED),$*)
@@ -198,6 +214,13 @@ $(RESULTS)/load_alone.compare.result: $(RESULTS)/full_load.top-verilator.result 
 	  echo PASS > $@; else echo FAIL > $@; fi
 	@echo "$$(cat $@) load_alone.compare"
 
+# Merge the counts that the last make test left and report them by unit. It fails below 90% of
+# the design's lines or branches, or on a missed cover point outside COVER_KNOWN.
+coverage:
+	@echo "coverage: line, branch and cover points of the last make test"
+	$(PYTHON) scripts/coverage.py --data $(RESULTS) --tests "$(COV_TESTS)" \
+	  --exclusions $(COV_EXCLUSIONS) --out $(COV_BUILD) --known-covers "$(COVER_KNOWN)"
+
 # Prove the decoder scheduler at four channels, then reach its cover points. sby exits
 # non-zero on a failed or undecided proof.
 FORMAL_BUILD := $(BUILD)/formal
@@ -215,23 +238,27 @@ formal:
 	  || { tail -n 20 $(FORMAL_BUILD)/cover.log; exit 1; }
 	@tail -n 2 $(FORMAL_BUILD)/cover.log
 
-# Apply each deliberate test bug of the mutant table to a copy and run its test there. CI runs
-# the shares of the units with their own testbench. The other shares each rebuild the top-level
-# testbench, about two hours in all, so they run with MUTANT_UNITS=ing,tim,det,car,hdr,sbuf,reg.
-MUTANT_UNITS ?= dec,par,rec
+# Apply each deliberate test bug of the mutant table to a copy and run its test there, or prove
+# the copy equal to the design. A build error, a crash or a time-out is no kill and fails the run.
+MUTANT_UNITS ?= all
 MUTANT_JOBS ?= 2
 # Survivors that still wait for a new test, each in the README's known issues.
-MUTANT_KNOWN ?= 19,21,22
+MUTANT_KNOWN ?= 22
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) \
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) --build-jobs $(JOBS) \
 	  --known "$(MUTANT_KNOWN)"
+
+# the equivalence proofs of the mutant table alone
+mutant-proofs:
+	$(PYTHON) scripts/mutants.py run --kinds proof --jobs $(MUTANT_JOBS) --known "$(MUTANT_KNOWN)"
 
 tool-versions:
 	@for tool in $(TOOL_VERSIONS); do $$tool --version; done
 
 tools-present:
-	@for tool in $(VERILATOR) $(SLANG) $(SIM_TOOL) $(ELAB_TOOL) $(PYTHON) sby git; do \
+	@for tool in $(VERILATOR) verilator_coverage $(SLANG) $(SIM_TOOL) $(ELAB_TOOL) $(PYTHON) sby bitwuzla \
+	    git; do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
 	done
 	@echo "tools present"
