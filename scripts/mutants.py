@@ -7,6 +7,7 @@ copy of the design, never to the product.
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import random
 import re
@@ -97,7 +98,10 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+        rows = list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+    for row in rows:
+        row["waiver"] = row.get("waiver") or ""
+    return rows
 
 
 def write_table(rows):
@@ -181,66 +185,210 @@ def apply(row, root):
     return True
 
 
-def run_one(row, tracked):
-    """Run one mutant in its own copy and return its status."""
+def copy_tree(row, tracked):
+    """Copy the tracked files and apply the row's fault to the copy."""
     root = os.path.join("build", "mutants", "m%s" % row["id"])
     shutil.rmtree(root, ignore_errors=True)
     for name in tracked:
         target = os.path.join(root, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
-    if not apply(row, root):
+    return root if apply(row, root) else None
+
+
+def build_env():
+    """Share compiled objects between the copies: a fault changes few of the generated files."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_DIR"] = os.path.abspath(os.path.join("build", "mutants", "ccache"))
+        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return env
+
+
+def make(root, target, args):
+    command = ["make", "-C", root, "COVERAGE=0", "JOBS=%d" % args.build_jobs, target]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout,
+                                env=build_env())
+    except subprocess.TimeoutExpired:
+        return "build-timeout"
+    if result.returncode != 0:
+        with open(os.path.join(root, "mutant_build.log"), "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        return "build-error"
+    return None
+
+
+def simulate(command, pass_line, root, args):
+    """Run a test binary: killed by a failed check or the testbench watchdog, never by a time-out."""
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=args.run_timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    with open(os.path.join(root, "mutant_run.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode < 0:
+        return "crash"
+    last = [line for line in result.stdout.splitlines() if line.strip()]
+    passed = result.returncode == 0 and any(re.match(r"^PASS %s( |$)" % re.escape(pass_line), line)
+                                            for line in last)
+    return "survived" if passed else "killed"
+
+
+def prove(row, root, args):
+    """Prove the mutant equal to the design with a miter of the two copies."""
+    name = row["test"].split(":", 1)[1]
+    work = os.path.join(root, "proof")
+    os.makedirs(work, exist_ok=True)
+    module = os.path.basename(row["file"])[:-2]
+    with open(os.path.join(root, row["file"])) as handle:
+        text = handle.read()
+    text, count = re.subn(r"^module %s\b" % module, "module %s_mut" % module, text, count=1, flags=re.M)
+    if count != 1:
+        return "build-error"
+    with open(os.path.join(work, module + "_mut.v"), "w") as handle:
+        handle.write(text)
+    script = os.path.join("formal", name + ".sby")
+    with open(script) as handle:
+        files = handle.read().split("[files]", 1)[1].split()
+    for entry in files:
+        if entry == module + "_mut.v":
+            continue
+        found = [p for p in [os.path.join("formal", entry)] + glob.glob("rtl/**/" + entry, recursive=True)
+                 if os.path.exists(p)]
+        if not found:
+            return "build-error"
+        shutil.copy2(found[0], work)
+    shutil.copy2(script, work)
+    try:
+        result = subprocess.run(["sby", "-f", name + ".sby"], cwd=work, capture_output=True, text=True,
+                                timeout=args.run_timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    with open(os.path.join(root, "mutant_run.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout):
+        return "equivalent"
+    if re.search(r"DONE \(FAIL", result.stdout):
+        return "not-equivalent"
+    return "undecided"
+
+
+def run_one(row, tracked, args):
+    """Run one mutant in its own copy and return its status."""
+    root = copy_tree(row, tracked)
+    if root is None:
         return "gone"
     kind, name = row["test"].split(":", 1)
+    sim_flags = ["+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"]
     if kind == "unit":
-        build = ["make", "-C", root, "build/unit/%s/unit_tb" % name]
-        result = "build/test/%s.unit-verilator.result" % name
+        status = make(root, "build/unit/%s/unit_tb" % name, args) or simulate(
+            [os.path.join(root, "build/unit", name, "unit_tb")] + sim_flags, name, root, args)
+    elif kind == "case":
+        status = make(root, "build/rb_tb/rb_tb", args) or simulate(
+            [os.path.join(root, "build/rb_tb/rb_tb"), "+case=" + os.path.abspath(os.path.join("build/cases", name))]
+            + sim_flags, "rb_tb", root, args)
+    elif kind == "lane":
+        out = os.path.abspath(os.path.join(root, "build", "lane_out"))
+        os.makedirs(out, exist_ok=True)
+        case = os.path.abspath(os.path.join("build", "lane", name))
+        status = make(root, "build/rb_lane_tb/rb_lane_tb", args) or simulate(
+            [os.path.join(root, "build/rb_lane_tb/rb_lane_tb"), "+case=" + case, "+out=" + out] + sim_flags,
+            "rb_lane_tb", root, args)
+        if status == "survived":
+            # the boundary files must also match the bit-true model
+            compare = subprocess.run([sys.executable, "dv/model/lanecmp.py", case, out], capture_output=True,
+                                     text=True)
+            lines = [line for line in compare.stdout.splitlines() if line.strip()]
+            if compare.returncode != 0 or not lines or not lines[-1].startswith("PASS rb_lane_tb"):
+                status = "killed"
+    elif kind == "proof":
+        status = prove(row, root, args)
     else:
-        build = ["make", "-C", root, "build/rb_tb/rb_tb"]
-        result = "build/test/%s.top-verilator.result" % name
-    if subprocess.run(build, capture_output=True, text=True).returncode != 0:
-        return "build-error"
-    subprocess.run(["make", "-C", root, result], capture_output=True, text=True)
-    try:
-        with open(os.path.join(root, result)) as handle:
-            verdict = handle.read().strip()
-    except OSError:
-        return "no-result"
-    shutil.rmtree(root, ignore_errors=True)
-    return "survived" if verdict == "PASS" else "killed"
+        status = "no-test"
+    if status in ("killed", "equivalent"):
+        shutil.rmtree(root, ignore_errors=True)
+    return status
+
+
+def known_issues():
+    with open("README.rst") as handle:
+        text = handle.read()
+    return text.split("Known issues", 1)[1] if "Known issues" in text else ""
 
 
 def run(args):
     table = read_table()
     tracked = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
-    rows = [r for r in table if not args.units or r["unit"] in args.units.split(",")]
-    known = set(args.known.split(",")) if args.known else set()
+    units = args.units.split(",") if args.units and args.units != "all" else None
+    kinds = args.kinds.split(",") if args.kinds else None
+    rows = [r for r in table if (units is None or r["unit"] in units) and
+            (kinds is None or r["test"].split(":", 1)[0] in kinds)]
+    known = set(args.known.split(",")) - {""} if args.known else set()
+
+    # every known survivor is in the README's known issues
+    issues = known_issues()
+    unlisted = [k for k in sorted(known, key=int) if not re.search(r"\b%s\b" % k, issues)]
+    for ident in unlisted:
+        print("known survivor %s is not in the README's known issues" % ident)
+
+    # generate the top-level cases once, in this tree, from the model
+    cases = sorted({r["test"].split(":", 1)[1] for r in rows if r["test"].startswith("case:") and not r.get("waiver")})
+    lane_cases = sorted({r["test"].split(":", 1)[1] for r in rows
+                         if r["test"].startswith("lane:") and not r.get("waiver")})
+    targets = ["build/cases/%s/expected.txt" % c for c in cases] + \
+        ["build/lane/%s/lane_params.txt" % c for c in lane_cases]
+    for target in targets:
+        print("mutants: %s from the model" % target, flush=True)
+        if subprocess.run(["make", target], capture_output=True).returncode != 0:
+            print("mutants: %s could not be generated" % target)
+            return 1
+
     statuses = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for row in rows:
             if row.get("waiver"):
-                print("mutant %s: waived (%s)" % (row["id"], row["waiver"]), flush=True)
                 statuses[row["id"]] = "waived"
+                print("mutant %s: waived (%s)" % (row["id"], row["waiver"]), flush=True)
                 continue
             print("mutant %s (%s %s:%s %s) against %s" % (row["id"], row["unit"], row["file"], row["line"],
                                                         row["kind"], row["test"]), flush=True)
-            futures[pool.submit(run_one, row, tracked)] = row
+            futures[pool.submit(run_one, row, tracked, args)] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             statuses[row["id"]] = future.result()
             print("mutant %s: %s" % (row["id"], statuses[row["id"]]), flush=True)
+
+    # results in table order
+    print()
+    print("%4s  %-5s %-7s %-16s %-34s %s" % ("id", "unit", "kind", "result", "test", "file:line"))
+    for row in rows:
+        status = statuses[row["id"]]
+        note = " (known)" if row["id"] in known and status not in ("killed", "equivalent") else ""
+        print("%4s  %-5s %-7s %-16s %-34s %s:%s" % (row["id"], row["unit"], row["kind"], status + note,
+                                                   row["test"], row["file"], row["line"]))
     counts = {}
     for status in statuses.values():
         counts[status] = counts.get(status, 0) + 1
     print("mutants: " + ", ".join("%d %s" % (n, k) for k, n in sorted(counts.items())))
-    unexpected = [i for i, st in statuses.items() if st in ("survived", "no-result") and i not in known]
-    for ident in sorted(known):
-        if statuses.get(ident) == "killed":
-            print("note: mutant %s is killed now and can leave the known survivors" % ident)
+
+    waived = [i for i, st in statuses.items() if st == "waived"]
+    if len([r for r in table if r.get("waiver")]) > 2:
+        print("mutants: more than two rows are waived")
+        unlisted.append("waivers")
+    unexpected = [i for i, st in statuses.items()
+                  if st not in ("killed", "equivalent", "waived") and
+                  not (i in known and st in ("survived", "not-equivalent", "undecided"))]
+    for ident in sorted(known, key=int):
+        if statuses.get(ident) in ("killed", "equivalent"):
+            print("note: mutant %s is %s now and can leave the known survivors" % (ident, statuses[ident]))
     if unexpected:
-        print("survivors outside the known list: " + ", ".join(sorted(unexpected, key=int)))
-    return 1 if unexpected else 0
+        print("mutants not killed or proved, outside the known list: " + ", ".join(sorted(unexpected, key=int)))
+    if waived:
+        print("mutants waived: " + ", ".join(sorted(waived, key=int)))
+    return 1 if unexpected or unlisted else 0
 
 
 def main():
@@ -251,8 +399,12 @@ def main():
     p_draw.add_argument("--seed", type=int, default=20261220)
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
+    p_run.add_argument("--kinds", default="", help="comma-separated test kinds: unit, case, lane, proof")
     p_run.add_argument("--jobs", type=int, default=2)
     p_run.add_argument("--known", default="", help="comma-separated ids of known survivors")
+    p_run.add_argument("--build-jobs", type=int, default=2)
+    p_run.add_argument("--build-timeout", type=int, default=3600)
+    p_run.add_argument("--run-timeout", type=int, default=1800)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
