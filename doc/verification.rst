@@ -449,6 +449,32 @@ The receiver's figures are measured by the performance targets (``make perf-mer`
 ``perf-freq``), which run outside CI and print each figure beside its target. A check that a
 disable meets a chunk in the decoder is not written, because the ports do not show it.
 
+Coverage
+--------
+
+The Verilator builds of ``make test`` count the line and branch points of the design and every
+cover point, so ``make coverage`` runs no simulation. Each Verilator run of a unit testbench or a
+top-level case writes its counts beside its result (``build/test/<test>.dat``). ``make coverage``
+requires the counts of every test of ``make test`` that runs in Verilator, merges them with
+``verilator_coverage``, and prints a table of lines and branches by unit, followed by every cover
+point with its count. It fails when the design's lines or its branches fall below 90%, when a
+cover point outside ``COVER_KNOWN`` is missed, or when a test left no counts. A test that ends in
+``$fatal`` writes no counts, so a failing test also fails the target. ``COVERAGE=0`` builds the
+tests without counting.
+
+Only the files under ``rtl/`` are counted. The testbench and its checkers carry no line or branch
+points (``dv/coverage/rb_cov.vlt``), but their cover points are kept. A line is covered when a
+test executed any statement on it. A branch is one arm of an ``if`` or ``case`` statement,
+including an ``if`` without ``else``, whose empty arm is a branch of its own. The units are
+counted by file: ``rb_ing*``, ``rb_tim*``, ``rb_det*``, ``rb_car*``, ``rb_hdr*`` and ``rb_sbuf*``
+in ``rtl/lane``, then ``rtl/dec``, ``rtl/par``, ``rtl/rec`` and ``rtl/reg``. The common unit is
+``rb_top``, ``rb_lane`` and ``rtl/common``.
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt``: a file pattern, optionally with a
+line or a range of lines, and its reason. The report names an exclusion that matches nothing.
+Uncovered lines and branches are listed in ``build/coverage/missed.txt``, and the annotated
+sources are written to ``build/coverage/annotated``.
+
 Cover points
 ------------
 
@@ -471,7 +497,73 @@ Cover points
      - ``rb_axi_wr_chk.c_full``
    * - error write response
      - ``rb_axi_wr_chk.c_error``
-   * - each rate, each message count 1 to 8, a CRC failure, back-to-back bursts on one channel,
-       a burst dropped at the ring, an overflow, a disable in mid-burst, a reset in traffic, ring
-       wrap
-     - not yet written
+   * - a sample held by the spacing rule and issued after the hold, a sample issued exactly 32
+       clocks after the previous one of its channel and one issued later, a lane error, a sample
+       of a disabled channel
+     - ``rb_ing_cover`` (each lane)
+   * - each rate (1/2, 2/3, 3/4), each message count 1 to 8, a header error, a soft-buffer
+       overflow
+     - ``rb_hdr_cover`` (each lane)
+   * - a burst descriptor for a channel whose previous burst is still in the decoder
+       (back-to-back bursts), an abort marker, a chunk issued from each ticket queue
+     - ``rb_sched_cover``
+   * - a burst refused for lack of ring space, a burst admitted while the free space wraps, the
+       producer index and the write slot wrapping to 0, an error response, the ring stopped by its
+       enable bit while writes are in progress
+     - ``rb_ring_cover``
+   * - a read of every register and a write of every register that is not read-only, each kind of
+       channel register, a read and a clear of each statistics counter, an access outside the
+       map, an increment of each statistics counter (every error and abort path), each interrupt
+       cause, ``RECORDS`` raised by the count and by the timer, a channel disabled while busy, a
+       reset in traffic
+     - ``rb_reg_cover``
+
+The modules of the last five rows are in ``dv/sva/rb_cover.sv``, bound to their units there.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn
+by ``scripts/mutants.py draw`` across the units. ``make mutants`` applies each to a copy of the
+project in ``build/mutants/m<id>`` and runs the row's test in the copy, never in the product. The
+test column names the check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - check
+   * - ``unit:<name>``
+     - the unit testbench ``<name>_tb`` in Verilator
+   * - ``lane:<case>``
+     - the lane testbench on the case, then the comparison of its boundary files with the
+       bit-true model
+   * - ``case:<case>``
+     - the top-level testbench on the case
+   * - ``proof:<name>``
+     - the equivalence proof ``formal/<name>.sby`` of the design and the mutant
+
+A mutant is killed when its test fails a check, including the testbench's cycle watchdog. A build
+error, a crash of the simulator or a run past the time limit is no kill and fails the target, and
+so does a survivor that is not in ``MUTANT_KNOWN``. A known survivor must be in the README's known
+issues. At most two rows may be waived, each with its reason in the waiver column. The target
+prints each mutant's result as it ends and a table of all of them at the end. ``make
+mutant-proofs`` runs the proofs alone.
+
+The proofs take the design and the mutant side by side in one miter with the same inputs, start
+both in reset, and prove with k-induction that the outputs agree in every later clock. Registers
+without reset and the RAM contents start equal in both copies. The miter also states that the
+internal state of both copies agrees, which makes the proof inductive.
+
+``rb_mut_sched_eq`` (mutant 19)
+   The scheduler at four channels and queue depth 16. The abort flag of the first descriptor
+   entry may differ only while that entry is empty, and every use of the flag is gated by the
+   entry's valid bit. The output fields of an issue are compared while a chunk or marker issues.
+
+``rb_mut_trace_eq`` (mutant 21)
+   The traceback with its survivor memories, after one reset at power-up. The mutant reports busy
+   in reset and in the first clock after it and steps its unreset registers once. The decoder
+   starts no traceback then, because its start needs a finished ACS chunk, so the miter assumes
+   no start in those clocks. The design's unreset registers are taken equal to the mutant's after
+   that step, which is one of their power-up values. The decoded bits are compared while the
+   result is held.
