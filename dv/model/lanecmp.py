@@ -1,0 +1,360 @@
+#!/usr/bin/env python3
+# Lane boundary comparator
+
+import argparse
+import bisect
+import json
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import bittrue as bt  # noqa: E402
+
+CHANNELS = 32
+INGEST_LATENCY = 6
+LANE_ERR_LATENCY = 1
+KEEP_CHECK = 2
+TIMING_LATENCY = 21
+SEED_TAKE_LAG = 6
+READ_LATENCY = 2
+
+# fewest items a boundary must carry for the verdict
+DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "burst_sequence": 1, "detected_count": 1,
+                     "soft_read": 1}
+
+
+def read_lines(folder, name):
+    path = os.path.join(folder, name)
+    if not os.path.exists(path):
+        raise SystemExit("lanecmp: %s is missing" % path)
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+class Config:
+    """The configuration the lane saw, clock by clock, from cfg.txt."""
+
+    def __init__(self, folder):
+        self.events = []
+        for words in read_lines(folder, "cfg.txt"):
+            clock = int(words[0])
+            kind = words[1]
+            if kind == "reset":
+                self.events.append((clock, "reset", int(words[2])))
+            elif kind == "regs":
+                self.events.append((clock, "regs", [int(words[2], 16)] + [int(w) for w in words[3:]]))
+            elif kind == "step":
+                self.events.append((clock, "step", (int(words[2]), int(words[3]))))
+            elif kind == "enable":
+                self.events.append((clock, "enable", tuple(int(w) for w in words[2:6])))
+            else:
+                raise SystemExit("lanecmp: cfg.txt line cannot be parsed: %s" % " ".join(words))
+        self.clocks = [e[0] for e in self.events]
+        self.resets = [e[0] for e in self.events if e[1] == "reset" and e[2] == 1]
+        self.releases = [e[0] for e in self.events if e[1] == "reset" and e[2] == 0]
+
+        # per-channel enable and epoch history: (clock, enabled, epoch)
+        self.history = {c: [(-1, 0, 0)] for c in range(CHANNELS)}
+        for clock, kind, value in self.events:
+            if kind == "enable":
+                c, enabled, _, epoch = value
+                self.history[c].append((clock, enabled, epoch))
+            elif kind == "reset" and value == 1:
+                for c in range(CHANNELS):
+                    self.history[c].append((clock, 0, 0))
+
+    def cut(self, clock, latency):
+        """True when a reset falls between an item's input and its output, so it is lost."""
+        k = bisect.bisect_right(self.resets, clock)
+        return k < len(self.resets) and self.resets[k] <= clock + latency
+
+    def state(self, channel, clock):
+        """(enabled, epoch) of a channel as the lane saw it in a clock."""
+        entries = self.history[channel]
+        k = bisect.bisect_right([e[0] for e in entries], clock) - 1
+        return entries[k][1], entries[k][2]
+
+    def replay(self):
+        """Walk the events in order, yielding (clock, kind, value)."""
+        return iter(self.events)
+
+
+class Lane:
+    """Registers and channel steps as they change, applied in clock order."""
+
+    def __init__(self, config):
+        self.events = config.events
+        self.next = 0
+        self.regs = bt.Registers()
+        self.steps = [0xB60B60B6] * CHANNELS
+        self.enabled = [0] * CHANNELS
+        self.epoch = [0] * CHANNELS
+        self.on_event = None
+
+    def advance(self, clock):
+        """Apply every event up to and including the clock."""
+        while self.next < len(self.events) and self.events[self.next][0] <= clock:
+            when, kind, value = self.events[self.next]
+            self.next += 1
+            if kind == "regs":
+                (self.regs.uw, self.regs.det_thr, self.regs.hdr_thr, self.regs.tim_loop,
+                 self.regs.car_loop, self.regs.agc, self.regs.lock_thr, self.regs.punct23,
+                 self.regs.punct34) = value
+            elif kind == "step":
+                self.steps[value[0]] = value[1]
+            elif kind == "enable":
+                c, enabled, start, epoch = value
+                if enabled and not self.enabled[c]:
+                    self.on_event("start", c, when)
+                self.enabled[c] = enabled
+                self.epoch[c] = epoch
+            elif kind == "reset" and value == 1:
+                self.regs = bt.Registers()
+                self.steps = [0xB60B60B6] * CHANNELS
+                self.enabled = [0] * CHANNELS
+                self.epoch = [0] * CHANNELS
+                self.on_event("reset", None, when)
+
+
+class Boundary:
+    """Item-by-item comparison of one boundary, per channel in order."""
+
+    def __init__(self, name, fields, position):
+        self.name = name
+        self.fields = fields
+        self.position = position
+        self.expected = {}
+        self.seen = {}
+        self.compared = 0
+        self.first = None
+
+    def expect(self, channel, clock, values, where):
+        self.expected.setdefault(channel, []).append((clock, tuple(values), where))
+
+    def observe(self, channel, clock, values):
+        self.seen.setdefault(channel, []).append((clock, tuple(values)))
+
+    def compare(self):
+        mismatches = []
+        for channel in sorted(set(self.expected) | set(self.seen)):
+            expected = self.expected.get(channel, [])
+            seen = self.seen.get(channel, [])
+            for k in range(max(len(expected), len(seen))):
+                if k >= len(expected) or k >= len(seen):
+                    if k < len(expected):
+                        clock, values, where = expected[k]
+                        mismatches.append((clock, channel, k, where, "clock %d %s" % (
+                            clock, self.show(values)), "nothing"))
+                    else:
+                        clock, values = seen[k]
+                        mismatches.append((clock, channel, k, "-", "nothing", "clock %d %s" % (
+                            clock, self.show(values))))
+                    break
+                e_clock, e_values, where = expected[k]
+                s_clock, s_values = seen[k]
+                self.compared += 1
+                if e_clock != s_clock or e_values != s_values:
+                    mismatches.append((s_clock, channel, k, where,
+                                       "clock %d %s" % (e_clock, self.show(e_values)),
+                                       "clock %d %s" % (s_clock, self.show(s_values))))
+                    break
+        if mismatches:
+            mismatches.sort()
+            self.first = mismatches
+        return not mismatches
+
+    def show(self, values):
+        return " ".join("%s=%s" % (name, value) for name, value in zip(self.fields, values))
+
+
+def check_ingest(folder, config):
+    """Ingest: the model takes the samples the lane accepted."""
+    tables = bt.Tables()
+    lane = Lane(config)
+    gains = {}
+
+    def on_event(kind, channel, clock):
+        if kind == "start":
+            gains[channel] = bt.IngestChannel()
+        else:
+            gains.clear()
+
+    lane.on_event = on_event
+    items = Boundary("ingest", ("epoch", "i", "q"), "sample")
+    errors = Boundary("lane error", ("pulse",), "sample")
+    counts = {}
+    for words in read_lines(folder, "port.txt"):
+        clock = int(words[0])
+        if words[1] == "lane_err":
+            errors.observe(-1, clock, (1,))
+            continue
+        channel, i, q = int(words[1]), int(words[2]), int(words[3])
+        lane.advance(clock)
+        if channel // CHANNELS != 0:
+            if config.cut(clock, LANE_ERR_LATENCY):
+                continue
+            errors.expect(-1, clock + LANE_ERR_LATENCY, (1,), "clock %d" % clock)
+            continue
+        enabled, epoch = config.state(channel, clock)
+        later_enabled, later_epoch = config.state(channel, clock + KEEP_CHECK)
+        if not (enabled and later_enabled and later_epoch == epoch):
+            continue
+        index = counts.get(channel, 0)
+        counts[channel] = index + 1
+        i_out, q_out = gains.setdefault(channel, bt.IngestChannel()).sample(tables, lane.regs, i, q)
+        if config.cut(clock, INGEST_LATENCY):
+            continue
+        items.expect(channel, clock + INGEST_LATENCY, (epoch, i_out, q_out),
+                     "sample %d" % index)
+    for words in read_lines(folder, "ig.txt"):
+        items.observe(int(words[1]), int(words[0]), (int(words[2]), int(words[3]), int(words[4])))
+    return [items, errors]
+
+
+def check_timing(folder, config):
+    """Timing: the model takes the RTL's ingest items and timing seeds."""
+    tables = bt.Tables()
+    lane = Lane(config)
+    channels = {}
+
+    def on_event(kind, channel, clock):
+        if kind == "start":
+            channels[channel] = bt.TimingChannel()
+        else:
+            channels.clear()
+
+    lane.on_event = on_event
+    seeds = {}
+    for words in read_lines(folder, "tseed.txt"):
+        seeds.setdefault(int(words[1]), []).append((int(words[0]), int(words[2]), int(words[3])))
+    items = Boundary("timing", ("epoch", "phase", "sym", "tseq", "i", "q"), "interpolant")
+    counts = {}
+    sample_counts = {}
+    for words in read_lines(folder, "ig.txt"):
+        clock, channel, epoch = int(words[0]), int(words[1]), int(words[2])
+        i, q = int(words[3]), int(words[4])
+        lane.advance(clock)
+        enabled, now_epoch = config.state(channel, clock)
+        if not enabled or now_epoch != epoch or channel not in channels:
+            continue
+        state = channels[channel]
+        pending = seeds.get(channel, [])
+        while pending and pending[0][0] <= clock + SEED_TAKE_LAG:
+            post, half, frac = pending.pop(0)
+            if post >= clock - 200000 and config.state(channel, post)[0]:
+                state.post_seed(half, frac)
+        sample = sample_counts.get(channel, 0)
+        sample_counts[channel] = sample + 1
+        out = state.item(tables, lane.regs, lane.steps[channel], i, q, True)
+        if out is None:
+            continue
+        if config.cut(clock, TIMING_LATENCY):
+            continue
+        index = counts.get(channel, 0)
+        counts[channel] = index + 1
+        items.expect(channel, clock + TIMING_LATENCY,
+                     (epoch, out["phase"], out["sym"], out["tseq"], out["i"], out["q"]),
+                     "interpolant %d (sample %d)" % (index, sample))
+    for words in read_lines(folder, "tm.txt"):
+        items.observe(int(words[1]), int(words[0]),
+                      tuple(int(w) for w in words[2:8]))
+    return [items]
+
+
+def check_detections(folder, config):
+    """Detector events against the interface specification: burst sequence numbers count from 0
+    in every enable, and each declaration counts once in DETECTED. The clocks are not compared."""
+    sequence = Boundary("burst sequence", ("epoch", "bseq"), "declaration")
+    detected = Boundary("detected count", ("id", "inc"), "declaration")
+    last = {}
+    for words in read_lines(folder, "cs.txt"):
+        clock, channel, epoch, bseq = int(words[0]), int(words[1]), int(words[2]), int(words[11])
+        previous = last.get(channel)
+        fresh = previous is None or previous[0] != epoch or config.cut(previous[2],
+                                                                        clock - previous[2])
+        expected = 0 if fresh else previous[1] + 1
+        last[channel] = (epoch, bseq, clock)
+        sequence.expect(channel, -1, (epoch, expected), "clock %s" % words[0])
+        sequence.observe(channel, -1, (epoch, bseq))
+        detected.expect(channel, -1, (0, 1), "clock %s" % words[0])
+    for words in read_lines(folder, "dst.txt"):
+        channel = int(words[1])
+        if channel // CHANNELS != 0:
+            detected.observe(-1, -1, (int(words[2]), int(words[3])))
+        elif int(words[2]) == 0:
+            detected.observe(channel, -1, (int(words[2]), int(words[3])))
+    return [sequence, detected]
+
+
+def check_soft_reads(folder):
+    """Soft buffer: every word the decoder reads is the last word written to its address."""
+    writes = {}
+    for words in read_lines(folder, "wr.txt"):
+        writes.setdefault((int(words[1]), int(words[2])), []).append((int(words[0]), words[3]))
+    reads = Boundary("soft read", ("data",), "read")
+    grants = []
+    for words in read_lines(folder, "sb.txt"):
+        clock = int(words[0])
+        if words[1] == "gnt":
+            channel, address = int(words[2]), int(words[3])
+            history = [w for w in writes.get((channel, address), []) if w[0] < clock]
+            value = history[-1][1] if history else "unwritten"
+            reads.expect(channel, clock + READ_LATENCY, (value,), "word %d" % address)
+            grants.append(channel)
+        elif words[1] == "data":
+            if not grants:
+                reads.observe(-1, clock, (words[2],))
+            else:
+                reads.observe(grants.pop(0), clock, (words[2],))
+    return [reads]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="compare a lane run with the bit-true model")
+    parser.add_argument("case", help="case folder (lane_check.json)")
+    parser.add_argument("run", help="folder with the boundary files of the run")
+    args = parser.parse_args()
+    with open(os.path.join(args.case, "lane_check.json")) as handle:
+        check = json.load(handle)
+    name = check["name"]
+    minimum = dict(DEFAULT_MIN_ITEMS)
+    minimum.update(check.get("min_items", {}))
+
+    config = Config(args.run)
+    boundaries = []
+    print("lanecmp: ingest")
+    boundaries += check_ingest(args.run, config)
+    print("lanecmp: timing")
+    boundaries += check_timing(args.run, config)
+    print("lanecmp: detector events")
+    boundaries += check_detections(args.run, config)
+    print("lanecmp: soft buffer reads")
+    boundaries += check_soft_reads(args.run)
+
+    passed = True
+    for b in boundaries:
+        ok = b.compare()
+        total = sum(len(v) for v in b.seen.values())
+        need = minimum.get(b.name.replace(" ", "_"), 0)
+        status = "match" if ok else "MISMATCH"
+        if total < need:
+            status += ", too few items (%d, at least %d)" % (total, need)
+            ok = False
+        print("  %-12s %7d items, %7d compared: %s" % (b.name, total, b.compared, status))
+        if b.first:
+            clock, channel, index, where, expected, seen = b.first[0]
+            print("    first difference: channel %d, item %d (%s)" % (channel, index, where))
+            print("      expected %s" % expected)
+            print("      seen     %s" % seen)
+        passed &= ok
+    print("  not compared: detector, carrier, header and soft path (no bit-true model yet)")
+    if passed:
+        print("PASS rb_lane_tb %s" % name)
+    else:
+        print("FAIL rb_lane_tb %s" % name)
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
