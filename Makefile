@@ -71,7 +71,8 @@ else
 VL_TEST_FLAGS := $(VL_BUILD_FLAGS)
 VL_COV_RUN =
 endif
-COV_TESTS = $(UNITS:%=%.unit-verilator) $(TOP_CASES:%=%.top-verilator)
+COV_TESTS = $(UNITS:%=%.unit-verilator) $(TOP_CASES:%=%.top-verilator) \
+	$(LANE_CASES:%=%.lane-verilator)
 # Cover points that no test reaches yet, each in the README's known issues.
 COVER_KNOWN ?=
 
@@ -210,14 +211,14 @@ endef
 $(LANE_BIN): FORCE
 	@echo "build rb_lane_tb in Verilator"
 	@mkdir -p $(LANE_BUILD)
-	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_lane_tb -f $(LANE_LIST) --Mdir $(LANE_BUILD) \
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module rb_lane_tb -f $(LANE_LIST) --Mdir $(LANE_BUILD) \
 	  -o rb_lane_tb > $(LANE_BUILD)/build.log 2>&1 || { tail -n 20 $(LANE_BUILD)/build.log; exit 1; }
 
 $(LANE_CASE_BUILD)/%/lane_params.txt: $(TOP_CASE_SRC)/%.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/lanegen.py $< $(LANE_CASE_BUILD)/$*
 
 $(RESULTS)/%.lane-verilator.result: $(LANE_CASE_BUILD)/%/lane_params.txt $(LANE_BIN) FORCE
-	$(call run_lane,$*.lane-verilator,$(LANE_BIN) +seed=$(SEED) $(VL_RUN_FLAGS),$(LANE_CASE_BUILD)/$*,$(LANE_CASE_BUILD)/$*/verilator)
+	$(call run_lane,$*.lane-verilator,$(LANE_BIN) +seed=$(SEED) $(VL_RUN_FLAGS) $(VL_COV_RUN),$(LANE_CASE_BUILD)/$*,$(LANE_CASE_BUILD)/$*/verilator)
 
 $(RESULTS)/%.lane-sim.result: $(LANE_CASE_BUILD)/%/lane_params.txt FORCE
 	$(call run_lane,$*.lane-sim,$(call SIM_RUN,$(LANE_LIST),rb_lane_tb,$(SEED)) +seed=$(SEED),$(LANE_CASE_BUILD)/$*,$(LANE_CASE_BUILD)/$*/sim)
