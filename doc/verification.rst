@@ -659,7 +659,10 @@ prints each mutant's result as it ends and a table of all of them at the end. ``
 mutant-proofs`` runs the proofs alone.
 
 The proofs take the design and the mutant side by side in one miter with the same inputs, start
-both in reset, and prove with k-induction that the outputs agree in every later clock. Registers
+both in reset, and prove with k-induction that the outputs agree in every later clock. SymbiYosys
+runs them rather than eqy: eqy passed mutant 19 at four channels, but it also passed a fault that
+sets the valid bit of the first descriptor entry at reset, which shows a phantom burst at the
+outputs, so its partition check does not see reset values. Registers
 without reset and the RAM contents start equal in both copies. The miter also states that the
 internal state of both copies agrees, which makes the proof inductive.
 

@@ -6,13 +6,13 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang rb_ram_1r1w.v fakeregfile_128x64.v rb_dec_trace.v rb_dec_trace_mut.v rb_mut_trace_eq.sv -I . --top rb_mut_trace_eq
+read_slang rb_ram_1r1w.v rb_mut_regfile_free.v rb_dec_trace.v rb_dec_trace_mut.v rb_mut_trace_eq.sv -I . --top rb_mut_trace_eq
 prep -top rb_mut_trace_eq
 
 [files]
 rb_defs.vh
 rb_ram_1r1w.v
-fakeregfile_128x64.v
+rb_mut_regfile_free.v
 rb_dec_trace.v
 rb_dec_trace_mut.v
 rb_mut_trace_eq.sv
