@@ -672,7 +672,9 @@ internal state of both copies agrees, which makes the proof inductive.
    entry's valid bit. The output fields of an issue are compared while a chunk or marker issues.
 
 ``rb_mut_trace_eq`` (mutant 21)
-   The traceback with its survivor memories, after one reset at power-up. The mutant reports busy
+   The traceback after one reset at power-up. The survivor memories are written only from the
+   miter's inputs, so both copies read the same contents, and the proof replaces them by free read
+   data that is equal in both copies. The mutant reports busy
    in reset and in the first clock after it and steps its unreset registers once. The decoder
    starts no traceback then, because its start needs a finished ACS chunk, so the miter assumes
    no start in those clocks. The design's unreset registers are taken equal to the mutant's after
