@@ -186,14 +186,14 @@ def apply(row, root):
 
 
 def copy_tree(row, tracked):
-    """Copy the tracked files and apply the row's fault to the copy."""
-    root = os.path.join("build", "mutants", "m%s" % row["id"])
+    """Copy the tracked files and apply the row's fault to the copy; row None copies the design."""
+    root = os.path.join("build", "mutants", "m%s" % (row["id"] if row else "0"))
     shutil.rmtree(root, ignore_errors=True)
     for name in tracked:
         target = os.path.join(root, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
-    return root if apply(row, root) else None
+    return root if row is None or apply(row, root) else None
 
 
 def build_env():
@@ -275,12 +275,12 @@ def prove(row, root, args):
     return "undecided"
 
 
-def run_one(row, tracked, args):
-    """Run one mutant in its own copy and return its status."""
-    root = copy_tree(row, tracked)
+def run_one(row, tracked, args, test=None, root=None):
+    """Run one mutant in its own copy and return its status, or a test on a copy of the design."""
+    root = root or copy_tree(row, tracked)
     if root is None:
         return "gone"
-    kind, name = row["test"].split(":", 1)
+    kind, name = (test or row["test"]).split(":", 1)
     sim_flags = ["+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"]
     if kind == "unit":
         status = make(root, "build/unit/%s/unit_tb" % name, args) or simulate(
@@ -291,7 +291,8 @@ def run_one(row, tracked, args):
             + sim_flags, "rb_tb", root, args)
     elif kind == "lane":
         out = os.path.abspath(os.path.join(root, "build", "lane_out"))
-        os.makedirs(out, exist_ok=True)
+        shutil.rmtree(out, ignore_errors=True)
+        os.makedirs(out)
         case = os.path.abspath(os.path.join("build", "lane", name))
         status = make(root, "build/rb_lane_tb/rb_lane_tb", args) or simulate(
             [os.path.join(root, "build/rb_lane_tb/rb_lane_tb"), "+case=" + case, "+out=" + out] + sim_flags,
@@ -307,7 +308,17 @@ def run_one(row, tracked, args):
         status = prove(row, root, args)
     else:
         status = "no-test"
-    if status in ("killed", "equivalent"):
+    # keep the end of each run's log
+    logs = os.path.join("build", "mutants", "logs")
+    os.makedirs(logs, exist_ok=True)
+    for name in ("mutant_build.log", "mutant_run.log"):
+        if os.path.exists(os.path.join(root, name)):
+            with open(os.path.join(root, name)) as handle:
+                tail = handle.read().splitlines()[-40:]
+            label = os.path.basename(root) if row else "design." + (test or "").replace(":", "_")
+            with open(os.path.join(logs, "%s.%s" % (label, name)), "w") as handle:
+                handle.write("\n".join(tail) + "\n")
+    if row is not None and status in ("killed", "equivalent"):
         shutil.rmtree(root, ignore_errors=True)
     return status
 
@@ -345,6 +356,17 @@ def run(args):
             print("mutants: %s could not be generated" % target)
             return 1
 
+    # Every simulated test must pass on the design itself, or a failure would count as a kill.
+    # These runs also fill the compiler cache for the copies.
+    tests = sorted({r["test"] for r in rows if not r.get("waiver") and not r["test"].startswith("proof:")})
+    baseline = {}
+    design = copy_tree(None, tracked) if tests else None
+    for test in tests:
+        print("mutants: %s on the design" % test, flush=True)
+        baseline[test] = run_one(None, tracked, args, test, design)
+        print("mutants: %s on the design: %s" % (test, "passes" if baseline[test] == "survived"
+                                                 else baseline[test]), flush=True)
+
     statuses = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
@@ -352,6 +374,10 @@ def run(args):
             if row.get("waiver"):
                 statuses[row["id"]] = "waived"
                 print("mutant %s: waived (%s)" % (row["id"], row["waiver"]), flush=True)
+                continue
+            if baseline.get(row["test"], "survived") != "survived":
+                statuses[row["id"]] = "no-baseline"
+                print("mutant %s: %s fails on the design" % (row["id"], row["test"]), flush=True)
                 continue
             print("mutant %s (%s %s:%s %s) against %s" % (row["id"], row["unit"], row["file"], row["line"],
                                                         row["kind"], row["test"]), flush=True)
