@@ -71,8 +71,9 @@ else
 VL_TEST_FLAGS := $(VL_BUILD_FLAGS)
 VL_COV_RUN =
 endif
-COV_TESTS = $(UNITS:%=%.unit-verilator) $(TOP_CASES:%=%.top-verilator) \
-	$(LANE_CASES:%=%.lane-verilator)
+# A run that stops in a fatal error writes no counts, so the known failures are left out.
+COV_TESTS = $(filter-out $(KNOWN_FAIL:%=%.%),$(UNITS:%=%.unit-verilator) \
+	$(TOP_CASES:%=%.top-verilator) $(LANE_CASES:%=%.lane-verilator))
 # Cover points that no test reaches yet, each in the README's known issues.
 COVER_KNOWN ?=
 
@@ -268,6 +269,7 @@ $(RESULTS)/load_alone.compare.result: $(RESULTS)/full_load.top-verilator.result 
 # the design's lines or branches, or on a missed cover point outside COVER_KNOWN.
 coverage:
 	@echo "coverage: line, branch and cover points of the last make test"
+	@echo "coverage: leaves out the known failures $(KNOWN_FAIL)"
 	$(PYTHON) scripts/coverage.py --data $(RESULTS) --tests "$(COV_TESTS)" \
 	  --exclusions $(COV_EXCLUSIONS) --out $(COV_BUILD) --known-covers "$(COVER_KNOWN)"
 
