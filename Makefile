@@ -64,11 +64,13 @@ VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COVERAGE ?= 1
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_BUILD := $(BUILD)/coverage
+# VL_EXTRA adds options to the test builds.
+VL_EXTRA ?=
 ifeq ($(COVERAGE),1)
-VL_TEST_FLAGS := $(VL_BUILD_FLAGS) --coverage-line --coverage-user dv/coverage/rb_cov.vlt
+VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA) --coverage-line --coverage-user dv/coverage/rb_cov.vlt
 VL_COV_RUN = +verilator+coverage+file+$(@:.result=.dat)
 else
-VL_TEST_FLAGS := $(VL_BUILD_FLAGS)
+VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA)
 VL_COV_RUN =
 endif
 # A run that stops in a fatal error writes no counts, so the known failures are left out.

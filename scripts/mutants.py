@@ -207,7 +207,9 @@ def build_env():
 
 
 def make(root, target, args):
-    command = ["make", "-C", root, "COVERAGE=0", "JOBS=%d" % args.build_jobs, target]
+    # One output file per module, so that a copy recompiles little more than its faulty module.
+    command = ["make", "-C", root, "COVERAGE=0", "JOBS=%d" % args.build_jobs, "VL_EXTRA=--output-groups 0",
+               target]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout,
                                 env=build_env())
