@@ -164,12 +164,17 @@ def main():
     print("%-22s %16s %8s %16s %8s" % ("unit", "lines", "%", "branches", "%"))
     totals = [0, 0, 0, 0]
     low_units = []
+    empty_units = []
     for name in names:
         lh = sum(1 for k, v in line_hits.items() if k[0] == name and v)
         lt = sum(1 for k in line_hits if k[0] == name)
         bh = sum(1 for k, v in branches.items() if k[0] == name and v)
         bt = sum(1 for k in branches if k[0] == name)
         totals = [totals[0] + lh, totals[1] + lt, totals[2] + bh, totals[3] + bt]
+        if not lt:
+            print("%-22s %16s" % (name, "no data"))
+            empty_units.append(name)
+            continue
         print("%-22s %7d / %6d %7.1f%% %7d / %6d %7.1f%%" % (name, lh, lt, percent(lh, lt), bh, bt,
                                                          percent(bh, bt)))
         if percent(lh, lt) < LIMIT or percent(bh, bt) < LIMIT:
@@ -189,6 +194,8 @@ def main():
         os.path.join(args.out, "missed.txt"), os.path.join(args.out, "annotated")))
     if low_units:
         print("coverage: units below %.0f%%: %s" % (LIMIT, ", ".join(low_units)))
+    if empty_units:
+        print("coverage: no test reached %s" % ", ".join(empty_units))
 
     # cover points
     known = set(args.known_covers.split())
@@ -209,7 +216,7 @@ def main():
         failed = True
 
     print()
-    verdict = line_pct >= LIMIT and branch_pct >= LIMIT and not failed
+    verdict = line_pct >= LIMIT and branch_pct >= LIMIT and not failed and not empty_units
     print("coverage: lines %.1f%%, branches %.1f%% (limit %.0f%%), %s" % (
         line_pct, branch_pct, LIMIT, "PASS" if verdict else "FAIL"))
     return 0 if verdict else 1
