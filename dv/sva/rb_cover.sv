@@ -1,6 +1,6 @@
 // Test plan cover points
 
-// lane ingest: spacing holds and lane errors
+// Ingest cover points
 module rb_ing_cover (
     input logic clk,
     input logic rst_n,
@@ -27,7 +27,7 @@ module rb_ing_cover (
 
 endmodule
 
-// header results: every rate and message count
+// Header cover points
 module rb_hdr_cover (
     input logic       clk,
     input logic       rst_n,
@@ -45,13 +45,22 @@ module rb_hdr_cover (
   c_rate_34 :
   cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_rate == 2'd2);
 
-  genvar n;
-  generate
-    for (n = 0; n < 8; n = n + 1) begin : g_count
-      c_count :
-      cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == n);
-    end
-  endgenerate
+  c_count_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == 3'd0);
+  c_count_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == 3'd1);
+  c_count_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == 3'd2);
+  c_count_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == 3'd3);
+  c_count_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == 3'd4);
+  c_count_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == 3'd5);
+  c_count_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == 3'd6);
+  c_count_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && info_count == 3'd7);
 
   c_header_error :
   cover property (@(posedge clk) disable iff (!rst_n) header_error);
@@ -60,7 +69,7 @@ module rb_hdr_cover (
 
 endmodule
 
-// decoder scheduler: a channel's next burst behind its live one
+// Scheduler cover points
 module rb_sched_cover (
     input logic clk,
     input logic rst_n,
@@ -81,7 +90,7 @@ module rb_sched_cover (
 
 endmodule
 
-// ring admission and producer wrap
+// Ring cover points
 module rb_ring_cover (
     input logic clk,
     input logic rst_n,
@@ -109,7 +118,7 @@ module rb_ring_cover (
 
 endmodule
 
-// registers, statistics, interrupt causes and resets
+// Register cover points
 module rb_reg_cover #(
     parameter PORTS = 9
 ) (
@@ -131,48 +140,6 @@ module rb_reg_cover #(
   `include "rb_defs.vh"
   `include "rb_regs.vh"
 
-  localparam GLOBALS = 33;
-  localparam [GLOBALS*16-1:0] GLOBAL_ADDR = {
-    RB_REG_ID,
-    RB_REG_STATUS,
-    RB_REG_UW_LO,
-    RB_REG_UW_HI,
-    RB_REG_DET_THR,
-    RB_REG_HDR_THR,
-    RB_REG_TIM_LOOP,
-    RB_REG_CAR_LOOP,
-    RB_REG_AGC,
-    RB_REG_LOCK_THR,
-    RB_REG_PUNCT23,
-    RB_REG_PUNCT34,
-    RB_REG_CRC_POLY,
-    RB_REG_CRC_CFG,
-    RB_REG_CRC_INIT,
-    RB_REG_CRC_XOROUT,
-    RB_REG_RING_BASE_LO,
-    RB_REG_RING_BASE_HI,
-    RB_REG_RING_SIZE,
-    RB_REG_RING_CTRL,
-    RB_REG_RING_PROD,
-    RB_REG_RING_CONS,
-    RB_REG_RING_FAIL,
-    RB_REG_RING_RSVD,
-    RB_REG_IRQ_STATUS,
-    RB_REG_IRQ_ENABLE,
-    RB_REG_IRQ_COAL,
-    RB_REG_LANE_ERR,
-    RB_REG_AXI_ERR,
-    RB_REG_DRAINED_LO,
-    RB_REG_DRAINED_HI,
-    RB_REG_ALARM_LO,
-    RB_REG_ALARM_HI
-  };
-
-  // Read-only registers ignore writes, so only the others need a write.
-  localparam [GLOBALS-1:0] READ_ONLY = {
-    1'b1, 1'b1, {18{1'b0}}, 1'b1, 1'b0, 1'b1, 1'b1, {5{1'b0}}, 1'b1, 1'b1, 1'b0, 1'b0
-  };
-
   localparam [15:0] CH_END = RB_REG_CH_BASE + 16'd64 * RB_REG_CH_STRIDE;
   localparam [15:0] ST_END = RB_REG_ST_BASE + 16'd64 * RB_REG_ST_STRIDE;
 
@@ -180,39 +147,191 @@ module rb_reg_cover #(
   wire write = complete && pwrite && !pslverr;
   wire in_ch = addr >= RB_REG_CH_BASE && addr < CH_END;
   wire in_st = addr >= RB_REG_ST_BASE && addr < ST_END;
-  wire [3:0] st_counter = addr[5:2];
+  wire [3:0] offset = addr[3:0];
+  wire [3:0] counter = addr[5:2];
 
-  genvar r;
-  generate
-    for (r = 0; r < GLOBALS; r = r + 1) begin : g_global
-      localparam [15:0] ADDR = GLOBAL_ADDR[(GLOBALS-1-r)*16+:16];
-      c_read :
-      cover property (@(posedge clk) disable iff (!rst_n) read && addr == ADDR);
-      if (!READ_ONLY[GLOBALS-1-r]) begin : g_write
-        c_write :
-        cover property (@(posedge clk) disable iff (!rst_n) write && addr == ADDR);
-      end
-    end
-    for (r = 0; r < 4; r = r + 1) begin : g_channel
-      c_read :
-      cover property (@(posedge clk) disable iff (!rst_n) read && in_ch && addr[3:2] == r);
-      if (r != 3) begin : g_write
-        c_write :
-        cover property (@(posedge clk) disable iff (!rst_n) write && in_ch && addr[3:2] == r);
-      end
-    end
-    for (r = 0; r < RB_ST_COUNTERS; r = r + 1) begin : g_counter
-      c_read :
-      cover property (@(posedge clk) disable iff (!rst_n) read && in_st && st_counter == r);
-      c_clear :
-      cover property (@(posedge clk) disable iff (!rst_n) write && in_st && st_counter == r);
-    end
-  endgenerate
+  // read every global register, write the writable ones
+  c_read_id :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_ID);
+  c_read_status :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_STATUS);
+  c_read_uw_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_UW_LO);
+  c_write_uw_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_UW_LO);
+  c_read_uw_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_UW_HI);
+  c_write_uw_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_UW_HI);
+  c_read_det_thr :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_DET_THR);
+  c_write_det_thr :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_DET_THR);
+  c_read_hdr_thr :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_HDR_THR);
+  c_write_hdr_thr :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_HDR_THR);
+  c_read_tim_loop :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_TIM_LOOP);
+  c_write_tim_loop :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_TIM_LOOP);
+  c_read_car_loop :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_CAR_LOOP);
+  c_write_car_loop :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_CAR_LOOP);
+  c_read_agc :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_AGC);
+  c_write_agc :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_AGC);
+  c_read_lock_thr :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_LOCK_THR);
+  c_write_lock_thr :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_LOCK_THR);
+  c_read_punct23 :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_PUNCT23);
+  c_write_punct23 :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_PUNCT23);
+  c_read_punct34 :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_PUNCT34);
+  c_write_punct34 :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_PUNCT34);
+  c_read_crc_poly :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_CRC_POLY);
+  c_write_crc_poly :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_CRC_POLY);
+  c_read_crc_cfg :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_CRC_CFG);
+  c_write_crc_cfg :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_CRC_CFG);
+  c_read_crc_init :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_CRC_INIT);
+  c_write_crc_init :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_CRC_INIT);
+  c_read_crc_xorout :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_CRC_XOROUT);
+  c_write_crc_xorout :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_CRC_XOROUT);
+  c_read_ring_base_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_RING_BASE_LO);
+  c_write_ring_base_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_RING_BASE_LO);
+  c_read_ring_base_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_RING_BASE_HI);
+  c_write_ring_base_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_RING_BASE_HI);
+  c_read_ring_size :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_RING_SIZE);
+  c_write_ring_size :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_RING_SIZE);
+  c_read_ring_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_RING_CTRL);
+  c_write_ring_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_RING_CTRL);
+  c_read_ring_prod :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_RING_PROD);
+  c_read_ring_cons :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_RING_CONS);
+  c_write_ring_cons :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_RING_CONS);
+  c_read_ring_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_RING_FAIL);
+  c_read_ring_rsvd :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_RING_RSVD);
+  c_read_irq_status :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_IRQ_STATUS);
+  c_write_irq_status :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_IRQ_STATUS);
+  c_read_irq_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_IRQ_ENABLE);
+  c_write_irq_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_IRQ_ENABLE);
+  c_read_irq_coal :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_IRQ_COAL);
+  c_write_irq_coal :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_IRQ_COAL);
+  c_read_lane_err :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_LANE_ERR);
+  c_write_lane_err :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_LANE_ERR);
+  c_read_axi_err :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_AXI_ERR);
+  c_write_axi_err :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_AXI_ERR);
+  c_read_drained_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_DRAINED_LO);
+  c_read_drained_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_DRAINED_HI);
+  c_read_alarm_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_ALARM_LO);
+  c_write_alarm_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_ALARM_LO);
+  c_read_alarm_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) read && addr == RB_REG_ALARM_HI);
+  c_write_alarm_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) write && addr == RB_REG_ALARM_HI);
+
+  // access each channel register
+  c_read_ch_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_ch && offset == RB_REG_CH_CTRL);
+  c_write_ch_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_ch && offset == RB_REG_CH_CTRL);
+  c_read_ch_step :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_ch && offset == RB_REG_CH_STEP);
+  c_write_ch_step :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_ch && offset == RB_REG_CH_STEP);
+  c_read_ch_alarm :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_ch && offset == RB_REG_CH_ALARM);
+  c_write_ch_alarm :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_ch && offset == RB_REG_CH_ALARM);
+  c_read_ch_status :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_ch && offset == RB_REG_CH_STATUS);
+
+  // read and clear each statistics counter
+  c_read_detected :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_DETECTED);
+  c_clear_detected :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_DETECTED);
+  c_read_no_header :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_NO_HEADER);
+  c_clear_no_header :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_NO_HEADER);
+  c_read_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_RESERVED);
+  c_clear_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_RESERVED);
+  c_read_messages :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_MESSAGES);
+  c_clear_messages :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_MESSAGES);
+  c_read_crc_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_CRC_FAIL);
+  c_clear_crc_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_CRC_FAIL);
+  c_read_bit_errors :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_BIT_ERRORS);
+  c_clear_bit_errors :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_BIT_ERRORS);
+  c_read_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_DROPPED);
+  c_clear_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_DROPPED);
+  c_read_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_ABORTED);
+  c_clear_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_ABORTED);
+  c_read_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_OVERFLOW);
+  c_clear_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_OVERFLOW);
+  c_read_lock_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) read && in_st && counter == RB_ST_LOCK_LOSS);
+  c_clear_lock_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) write && in_st && counter == RB_ST_LOCK_LOSS);
 
   c_unmapped :
   cover property (@(posedge clk) disable iff (!rst_n) complete && pslverr);
 
-  // statistics events by counter
+  // collect statistics events by counter
   logic [RB_ST_COUNTERS-1:0] st_event;
   always_comb begin
     st_event = '0;
@@ -223,27 +342,51 @@ module rb_reg_cover #(
     end
   end
 
-  generate
-    for (r = 0; r < RB_ST_COUNTERS; r = r + 1) begin : g_event
-      c_count :
-      cover property (@(posedge clk) disable iff (!rst_n) st_event[r]);
-    end
-    for (r = 1; r < RB_IRQ_W; r = r + 1) begin : g_cause
-      c_cause :
-      cover property (@(posedge clk) disable iff (!rst_n) cause[r]);
-    end
-  endgenerate
+  c_event_detected :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_DETECTED]);
+  c_event_no_header :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_NO_HEADER]);
+  c_event_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_RESERVED]);
+  c_event_messages :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_MESSAGES]);
+  c_event_crc_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_CRC_FAIL]);
+  c_event_bit_errors :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_BIT_ERRORS]);
+  c_event_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_DROPPED]);
+  c_event_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_ABORTED]);
+  c_event_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_OVERFLOW]);
+  c_event_lock_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) st_event[RB_ST_LOCK_LOSS]);
+
+  // raise each interrupt cause
+  c_cause_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) cause[RB_IRQ_LANE]);
+  c_cause_header :
+  cover property (@(posedge clk) disable iff (!rst_n) cause[RB_IRQ_HEADER]);
+  c_cause_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) cause[RB_IRQ_OVERFLOW]);
+  c_cause_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) cause[RB_IRQ_DROP]);
+  c_cause_axi :
+  cover property (@(posedge clk) disable iff (!rst_n) cause[RB_IRQ_AXI]);
+  c_cause_alarm :
+  cover property (@(posedge clk) disable iff (!rst_n) cause[RB_IRQ_ALARM]);
 
   c_records_by_count :
   cover property (@(posedge clk) disable iff (!rst_n) count_event);
   c_records_by_timer :
   cover property (@(posedge clk) disable iff (!rst_n) timer_event);
 
-  // channel disabled while its burst is in flight
+  // disable a channel while its burst is in flight
   c_disable_busy :
   cover property (@(posedge clk) disable iff (!rst_n) |($past(ch_enable) & ~ch_enable & busy));
 
-  // reset asserted while a channel is busy
+  // assert reset while a channel is busy
   c_reset_in_traffic :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(|busy));
 
