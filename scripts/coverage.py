@@ -132,7 +132,9 @@ def main():
         path = point.get("f", "")
         kind = point.get("t", "")
         if kind == "user":
-            name = point.get("h", point.get("o", "?"))
+            # one cover point per checker module and name, over every instance and testbench
+            module = point.get("page", "?").split("/", 1)[-1].split("__")[0]
+            name = "%s.%s" % (module, point.get("o", "?"))
             covers[name] = covers.get(name, 0) + point["count"]
             continue
         if kind not in ("line", "branch") or not path.startswith("rtl/"):
@@ -203,7 +205,7 @@ def main():
     print("cover points: %d of %d hit" % (sum(1 for v in covers.values() if v), len(covers)))
     failed = False
     for name in sorted(covers):
-        short = name.split(".", 1)[1] if name.startswith("rb_tb.") else name
+        short = name
         if covers[name]:
             print("  hit    %8d  %s" % (covers[name], short))
         elif any(fnmatch.fnmatch(short, k) or fnmatch.fnmatch(name, k) for k in known):
