@@ -28,6 +28,7 @@ TB_LINT_WAIVERS := dv/tb/rb_lint_tb.vlt
 SLANG_WAIVERS := dv/tb/rb_slang.f
 TB_SLANG_WAIVERS := dv/tb/rb_slang_tb.f
 LANE_LIST := dv/tb/lane/rb_lane_tb.f
+LANE_LINT_WAIVERS := dv/tb/lane/rb_lane_lint.vlt
 LANE_BUILD := $(BUILD)/rb_lane_tb
 LANE_BIN := $(LANE_BUILD)/rb_lane_tb
 LANE_CASE_BUILD := $(BUILD)/lane
@@ -42,8 +43,9 @@ SIM_CASES ?= one_burst_r12
 
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
 # simulator.
-LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_reconfig lane_reenable lane_reset
-LANE_SIM_CASES ?= lane_rates lane_reset
+LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
+	lane_reset
+LANE_SIM_CASES ?= $(LANE_CASES)
 KNOWN_FAIL ?= pm_wrap_r12 latency_1msym ring_hold lane_reenable
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
@@ -110,6 +112,12 @@ lint-tb:
 	@echo "lint: testbench in slang"
 	$(SLANG) --top rb_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) -f $(TB_SLANG_WAIVERS) \
 	  -f $(TB_LIST)
+	@echo "lint: lane testbench in Verilator"
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+	  $(LANE_LINT_WAIVERS) --top-module rb_lane_tb -f $(LANE_LIST)
+	@echo "lint: lane testbench in slang"
+	$(SLANG) --top rb_lane_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) \
+	  -f $(TB_SLANG_WAIVERS) -f $(LANE_LIST)
 
 # design check before synthesis
 

@@ -376,28 +376,40 @@ and compares, item by item and bit by bit, every boundary it models.
      - every change of the configuration and of the reset, in the clock in which the lane sees it
 
 Each stage is checked in isolation: its model takes the RTL's own upstream items, so that a
-mismatch in one stage does not hide the next. The ingest model takes the accepted samples, and
-the timing model takes the RTL's ingest items and the timing seeds that the detector posted.
+mismatch in one stage does not hide the next. The ingest model takes the accepted samples, the
+timing model takes the RTL's ingest items and the timing seeds that the detector posted, and the
+detector model takes the RTL's timing items and the re-arms of the header unit. The detector
+model uses the reset value of ``DET_FLOOR``. It compares every field of the carrier seeds,
+timing seeds and ``DETECTED`` events with their clocks. The section does not give the clock at
+which a re-arm is taken, so the model takes a re-arm posted at clock t with the channel's first
+output presented after clock t − 21, which gives the same output for any value from 1 to 24.
 Expected items carry the clock that the section "Lane arithmetic" gives (six clocks after the
-transfer for ingest, 21 clocks after the ingest item for timing), and items in flight at a reset
-are not expected. Two checks need no model. The detector's carrier seeds must carry burst
-sequence numbers from 0 in every enable, each declaration must count once in ``DETECTED`` (these
-two compare no clocks), and every word the decoder model reads must be the last word written to
-its address.
+transfer for ingest, 21 clocks after the ingest item for timing, 25 clocks after the timing item
+for the detector's seeds), and items in flight at a reset are not expected.
+
+Some checks need no model and compare no clocks. The detector's carrier seeds must carry burst
+sequence numbers from 0 in every enable, and each declaration must count once in ``DETECTED``. The header results (burst information) must carry the rate, message count,
+spare bit and burst sequence number of the case's bursts, in order within each enable. In a
+noiseless case every soft value written to the buffer must have the sign of its coded bit, and
+exactly the punctured bits must be erasures, at consecutive word addresses from the
+descriptor's start. Every word the decoder model reads must be the last word written to its
+address. A header result or soft word that never comes is caught only by the minimum counts.
 
 For the first differing item of each boundary, the comparator prints the channel, the item's
 index within the channel (sample or interpolant), its clock and both values. The run passes
 only if every compared boundary matched and each carried at least its minimum number of items
-(by default 1,000 ingest items, 500 timing items, one declaration and one soft-buffer read; a
-case can change these with ``min_items``). The comparator then prints ``PASS rb_lane_tb <case>`` as its last
-line. The detector, carrier and header boundaries are written but not yet compared, and the
+(1,000 ingest items and 500 timing items by default, and at least one item on every other
+boundary, lane errors included; a case can raise these with ``min_items``). A boundary without
+items therefore fails. The soft-value signs are compared in noiseless cases only. The comparator then prints ``PASS rb_lane_tb <case>`` as its last
+line. The carrier and header boundaries are written but not yet compared bit by bit, and the
 comparator says so in every run.
 
 Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``
 object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs
-again from the register setup), ``tail_clocks``, ``min_items``, and ``drain`` (false leaves out
-the wait for a disabled channel to drain). ``dv/model/lanegen.py``
-writes them into ``build/lane/<case>``. ``make <case>.lane-verilator`` and ``make
+again from the register setup), ``tail_clocks``, ``min_items``, ``drain`` (false leaves out the
+wait for a disabled channel to drain) and ``foreign_lines`` (lines before which a sample for a
+channel of the other lane is inserted, for orders without empty slots). ``dv/model/lanegen.py`` writes them into
+``build/lane/<case>``. ``make <case>.lane-verilator`` and ``make
 <case>.lane-sim`` run one case and fail on a mismatch.
 
 .. list-table::
@@ -407,12 +419,15 @@ writes them into ``build/lane/<case>``. ``make <case>.lane-verilator`` and ``mak
      - stimulus
    * - ``lane_rates``
      - noiseless bursts at 4, 3, 2 and 1 Msym/s on four channels with carrier offsets up to 0.9%
-       of the symbol rate and clock offsets up to 100 ppm, round-robin order
+       of the symbol rate and clock offsets up to 100 ppm, round-robin order. This and every
+       other case also carry two or three samples for a channel of the other lane
    * - ``lane_shuffled``
      - eight noiseless channels at 1.5 to 4 Msym/s in an order shuffled every period
    * - ``lane_noise``
-     - four channels at Es/N0 6 dB with random carrier and clock offsets, and three samples
-       for a channel of the other lane
+     - four channels at Es/N0 6 dB with random carrier and clock offsets
+   * - ``lane_back_to_back``
+     - back-to-back rate-3/4 bursts with 16-symbol guards on two channels, and a burst without a
+       valid header and one with the reserved rate, each followed by a valid burst
    * - ``lane_reconfig``
      - a channel disabled in its burst, given another symbol rate and enabled again, while two
        others run

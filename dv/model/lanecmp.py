@@ -10,6 +10,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import bittrue as bt  # noqa: E402
+import waveform as wf  # noqa: E402
 
 CHANNELS = 32
 INGEST_LATENCY = 6
@@ -18,10 +19,17 @@ KEEP_CHECK = 2
 TIMING_LATENCY = 21
 SEED_TAKE_LAG = 6
 READ_LATENCY = 2
+STATION_TIME_BASE = 1 << 40
+
+# The section does not give the clock of the detector's context read, where a re-arm posted
+# earlier is taken. It lies before the seeds leave, and any value from 1 to 24 gives the same
+# take for a channel whose outputs are at least 32 clocks apart.
+ARM_TAKE = 21
 
 # fewest items a boundary must carry for the verdict
-DEFAULT_MIN_ITEMS = {"ingest": 1000, "timing": 500, "burst_sequence": 1, "detected_count": 1,
-                     "soft_read": 1}
+DEFAULT_MIN_ITEMS = {"ingest": 1000, "lane_error": 1, "timing": 500, "carrier_seed": 1,
+                     "timing_seed": 1, "detector_event": 1, "burst_sequence": 1,
+                     "detected_count": 1, "header_result": 1, "soft_signs": 1, "soft_read": 1}
 
 
 def read_lines(folder, name):
@@ -63,6 +71,19 @@ class Config:
             elif kind == "reset" and value == 1:
                 for c in range(CHANNELS):
                     self.history[c].append((clock, 0, 0))
+
+    def enable_index(self, channel, clock):
+        """(pass, enable): the resets before the clock, and the channel's enables since the
+        last of them, less one."""
+        passes = bisect.bisect_right(self.resets, clock)
+        since = self.resets[passes - 1] if passes else -1
+        count = 0
+        enabled = 0
+        for when, now, _ in self.history[channel]:
+            if since < when <= clock:
+                count += 1 if now and not enabled else 0
+            enabled = now
+        return passes, count - 1
 
     def cut(self, clock, latency):
         """True when a reset falls between an item's input and its output, so it is lost."""
@@ -262,6 +283,64 @@ def check_timing(folder, config):
     return [items]
 
 
+def check_detector(folder, config):
+    """Detector: the model takes the RTL's timing items and re-arms."""
+    tables = bt.Tables()
+    lane = Lane(config)
+    channels = {}
+
+    def on_event(kind, channel, clock):
+        if kind == "start":
+            channels[channel] = bt.DetectorChannel()
+        else:
+            channels.clear()
+
+    lane.on_event = on_event
+    arms = [(int(w[0]), int(w[1]), int(w[2]), int(w[3])) for w in read_lines(folder, "arm.txt")]
+    seeds = Boundary("carrier seed", ("epoch", "hdr_sym", "half", "tseq", "freq", "phase", "m2",
+                                      "m4", "time", "bseq"), "declaration")
+    timing_seeds = Boundary("timing seed", ("half", "frac"), "declaration")
+    events = Boundary("detector event", ("channel", "id", "inc"), "declaration")
+    counts = {}
+    for words in read_lines(folder, "tm.txt"):
+        clock, channel, epoch = int(words[0]), int(words[1]), int(words[2])
+        lane.advance(clock)
+        while arms and arms[0][0] < clock + ARM_TAKE:
+            _, arm_channel, abort, length = arms.pop(0)
+            if arm_channel in channels:
+                channels[arm_channel].post_arm(abort, length)
+        enabled, now_epoch = config.state(channel, clock)
+        if not enabled or now_epoch != epoch or channel not in channels:
+            continue
+        item = {"epoch": epoch, "phase": int(words[3]), "sym": int(words[4]),
+                "tseq": int(words[5]), "i": int(words[6]), "q": int(words[7])}
+        found = channels[channel].output(tables, lane.regs, bt.DET_FLOOR_RESET, item)
+        if found is None or config.cut(clock, bt.SEED_LATENCY):
+            continue
+        index = counts.get(channel, 0)
+        counts[channel] = index + 1
+        when = clock + bt.SEED_LATENCY
+        where = "declaration %d" % index
+        seeds.expect(channel, when, (epoch, found["hdr_sym"], found["half"], found["tseq"],
+                                     found["freq"], found["phase"], found["m2"], found["m4"],
+                                     STATION_TIME_BASE + when - 1, found["bseq"]), where)
+        timing_seeds.expect(channel, when, (found["half"], found["frac"]), where)
+        events.expect(channel, when, (channel, 0, 1), where)
+    for words in read_lines(folder, "cs.txt"):
+        values = [int(w) for w in words]
+        seeds.observe(values[1], values[0], (values[2], values[3], values[4], values[5],
+                                             values[6], values[7], values[8], values[9],
+                                             values[10], values[11]))
+    for words in read_lines(folder, "tseed.txt"):
+        timing_seeds.observe(int(words[1]), int(words[0]), (int(words[2]),
+                                                            bt.signed(int(words[3]), 8)))
+    for words in read_lines(folder, "dst.txt"):
+        global_channel = int(words[1])
+        events.observe(global_channel % CHANNELS if global_channel // CHANNELS == 0 else -1,
+                       int(words[0]), (global_channel, int(words[2]), int(words[3])))
+    return [seeds, timing_seeds, events]
+
+
 def check_detections(folder, config):
     """Detector events against the interface specification: burst sequence numbers count from 0
     in every enable, and each declaration counts once in DETECTED. The clocks are not compared."""
@@ -285,6 +364,103 @@ def check_detections(folder, config):
         elif int(words[2]) == 0:
             detected.observe(channel, -1, (int(words[2]), int(words[3])))
     return [sequence, detected]
+
+
+def case_bursts(case):
+    """The case's bursts with a valid header, per channel in order, from expected.txt."""
+    bursts = {}
+    for words in read_lines(case, "expected.txt"):
+        if words[0].startswith("#"):
+            continue
+        channel, seq, index, count = (int(w) for w in words[:4])
+        rate, spare = int(words[4]), int(words[5])
+        enable = int(words[10]) if len(words) > 10 else 0
+        if channel // CHANNELS != 0:
+            continue
+        own = bursts.setdefault(channel, [])
+        if index == 0:
+            own.append({"seq": seq, "enable": enable, "count": count, "rate": rate,
+                        "spare": spare, "messages": []})
+        own[-1]["messages"].append(wf.hex_to_bits(words[6]))
+    return bursts
+
+
+def check_header_results(case, folder, config):
+    """Header results against the headers the case sent: rate, count, spare and sequence."""
+    bursts = case_bursts(case)
+    results = Boundary("header result", ("bseq", "rate", "count", "spare"), "burst")
+    seen = {}
+    for words in read_lines(folder, "bi.txt"):
+        clock, channel = int(words[0]), int(words[1])
+        key = (channel,) + config.enable_index(channel, clock)
+        seen.setdefault(key, []).append((int(words[10]), int(words[8]), int(words[9]),
+                                         int(words[7])))
+    for key in sorted(seen):
+        channel, _, enable = key
+        own = [b for b in bursts.get(channel, []) if b["enable"] == enable]
+        for k, values in enumerate(seen[key]):
+            results.observe(channel, -1, values)
+            if k < len(own):
+                b = own[k]
+                results.expect(channel, -1, (b["seq"], b["rate"], b["count"] - 1, b["spare"]),
+                               "enable %d burst %d" % (enable, k))
+    return [results]
+
+
+def check_soft_signs(case, folder, config, check):
+    """Noiseless bursts: every soft value written has the sign of its coded bit, and exactly
+    the punctured bits are erasures."""
+    signs = Boundary("soft signs", ("step", "c0", "c1"), "step")
+    if not check.get("noiseless"):
+        return []
+    bursts = case_bursts(case)
+    words = {}
+    for line in read_lines(folder, "wr.txt"):
+        words.setdefault(int(line[1]), []).append((int(line[0]), int(line[2]), int(line[3], 16)))
+    starts = {}
+    for line in read_lines(folder, "sp_buf.txt"):
+        if line[1] == "bd":
+            starts.setdefault(int(line[2]), []).append((int(line[0]), int(line[4])))
+    for channel, own in starts.items():
+        written = words.get(channel, [])
+        index = {}
+        for k, (clock, start) in enumerate(own):
+            key = config.enable_index(channel, clock)
+            position = index.get(key, 0)
+            index[key] = position + 1
+            candidates = [b for b in bursts.get(channel, []) if b["enable"] == key[1]]
+            if position >= len(candidates):
+                signs.observe(channel, -1, ("descriptor without a burst", 0, 0))
+                continue
+            b = candidates[position]
+            end = own[k + 1][0] if k + 1 < len(own) else None
+            later = [w for w in written if w[0] >= clock and (end is None or w[0] < end)
+                     and config.enable_index(channel, w[0]) == key]
+            steps = wf.payload_steps(b["count"])
+            bits = [bit for m in b["messages"] for bit in m] + [0] * wf.TAIL
+            code = wf.conv_encode(bits)
+            keep = wf.keep_mask(b["rate"], steps, check["punct23"], check["punct34"])
+            for step in range(steps):
+                word = step // 4
+                if word >= len(later):
+                    break
+                w_clock, address, data = later[word]
+                if address != ((start >> 2) + word) & 0xFF:
+                    signs.observe(channel, -1, ("address %d" % address, 0, 0))
+                    signs.expect(channel, -1, ("address %d" % (((start >> 2) + word) & 0xFF), 0,
+                                               0), "burst %d word %d" % (k, word))
+                    break
+                value = (data >> (8 * (step % 4))) & 0xFF
+                seen = []
+                want = []
+                for bit in range(2):
+                    soft = bt.signed((value >> (4 * bit)) & 0xF, 4)
+                    seen.append("0" if soft == 0 else "+" if soft > 0 else "-")
+                    want.append("+-"[code[step, bit]] if keep[step, bit] else "0")
+                signs.expect(channel, -1, (step, want[0], want[1]),
+                             "burst %d step %d, written at clock %d" % (k, step, w_clock))
+                signs.observe(channel, -1, (step, seen[0], seen[1]))
+    return [signs]
 
 
 def check_soft_reads(folder):
@@ -327,8 +503,13 @@ def main():
     boundaries += check_ingest(args.run, config)
     print("lanecmp: timing")
     boundaries += check_timing(args.run, config)
+    print("lanecmp: detector")
+    boundaries += check_detector(args.run, config)
     print("lanecmp: detector events")
     boundaries += check_detections(args.run, config)
+    print("lanecmp: header results and soft signs")
+    boundaries += check_header_results(args.case, args.run, config)
+    boundaries += check_soft_signs(args.case, args.run, config, check)
     print("lanecmp: soft buffer reads")
     boundaries += check_soft_reads(args.run)
 
@@ -336,7 +517,7 @@ def main():
     for b in boundaries:
         ok = b.compare()
         total = sum(len(v) for v in b.seen.values())
-        need = minimum.get(b.name.replace(" ", "_"), 0)
+        need = max(1, minimum.get(b.name.replace(" ", "_"), 1))
         status = "match" if ok else "MISMATCH"
         if total < need:
             status += ", too few items (%d, at least %d)" % (total, need)
@@ -348,7 +529,7 @@ def main():
             print("      expected %s" % expected)
             print("      seen     %s" % seen)
         passed &= ok
-    print("  not compared: detector, carrier, header and soft path (no bit-true model yet)")
+    print("  not compared bit by bit: carrier, header and soft path (no bit-true model yet)")
     if passed:
         print("PASS rb_lane_tb %s" % name)
     else:

@@ -10,7 +10,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import rbgen  # noqa: E402
 
-LANE_KEYS = ("lines", "reset_line", "tail_clocks", "min_items", "drain")
+LANE_KEYS = ("lines", "reset_line", "tail_clocks", "min_items", "drain", "foreign_lines")
+FOREIGN_CHANNEL = 45
 
 
 def main():
@@ -36,6 +37,10 @@ def main():
     with open(path) as handle:
         lines = handle.read().splitlines()
     count = int(lane.get("lines", len(lines)))
+
+    # Insert samples for a channel of the other lane, for orders without empty slots.
+    for k, line in enumerate(sorted(lane.get("foreign_lines", []), reverse=True)):
+        lines.insert(int(line), "%d %d %d" % (FOREIGN_CHANNEL, 100 + k, -100 - k))
     with open(path, "w") as out:
         out.write("\n".join(lines[:count]) + "\n")
     print("  lane0.txt: %d of %d lines played" % (min(count, len(lines)), len(lines)))
@@ -54,7 +59,11 @@ def main():
         if "reset_line" in lane:
             out.write("reset_line %d\n" % int(lane["reset_line"]))
     with open(os.path.join(args.outdir, "lane_check.json"), "w") as out:
-        json.dump({"name": name, "min_items": lane.get("min_items", {})}, out, indent=1)
+        json.dump({"name": name, "min_items": lane.get("min_items", {}),
+                   "noiseless": bool(spec.get("noiseless", False)),
+                   "punct23": rbgen.number(spec.get("punct23", rbgen.wf.PUNCT23_RESET)),
+                   "punct34": rbgen.number(spec.get("punct34", rbgen.wf.PUNCT34_RESET))},
+                  out, indent=1)
 
 
 if __name__ == "__main__":
