@@ -641,7 +641,8 @@ Cover points
        reset in traffic
      - ``rb_reg_cover``
 
-The modules of the last five rows are in ``dv/sva/rb_cover.sv``, bound to their units there.
+The modules of the last five rows are ``dv/sva/rb_*_cover.sv``, bound to their units in
+``dv/sva/rb_cover.sv``.
 
 Mutants
 -------

@@ -13,4 +13,9 @@ dv/sva/rb_sbuf_chk.sv
 dv/sva/rb_dec_chk.sv
 dv/sva/rb_load_probe.sv
 dv/sva/rb_bind.sv
+dv/sva/rb_ing_cover.sv
+dv/sva/rb_hdr_cover.sv
+dv/sva/rb_sched_cover.sv
+dv/sva/rb_ring_cover.sv
+dv/sva/rb_reg_cover.sv
 dv/sva/rb_cover.sv
