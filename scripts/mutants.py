@@ -233,8 +233,8 @@ def simulate(command, pass_line, root, args):
     if result.returncode < 0:
         return "crash"
     last = [line for line in result.stdout.splitlines() if line.strip()]
-    passed = result.returncode == 0 and any(re.match(r"^PASS %s( |$)" % re.escape(pass_line), line)
-                                            for line in last)
+    passed = result.returncode == 0 and (pass_line is None or any(
+        re.match(r"^PASS %s( |$)" % re.escape(pass_line), line) for line in last))
     return "survived" if passed else "killed"
 
 
@@ -298,9 +298,9 @@ def run_one(row, tracked, args, test=None, root=None):
         case = os.path.abspath(os.path.join("build", "lane", name))
         status = make(root, "build/rb_lane_tb/rb_lane_tb", args) or simulate(
             [os.path.join(root, "build/rb_lane_tb/rb_lane_tb"), "+case=" + case, "+out=" + out] + sim_flags,
-            "rb_lane_tb", root, args)
+            None, root, args)
         if status == "survived":
-            # the boundary files must also match the bit-true model
+            # the run passes only when its boundary files match the bit-true model
             compare = subprocess.run([sys.executable, "dv/model/lanecmp.py", case, out], capture_output=True,
                                      text=True)
             lines = [line for line in compare.stdout.splitlines() if line.strip()]
