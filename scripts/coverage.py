@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point report of the design from the test runs' coverage files."""
+"""Coverage report by unit."""
 import argparse
 import fnmatch
 import glob
