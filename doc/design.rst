@@ -422,16 +422,27 @@ a ≥ 0 and a·2^16 ≥ ``LOCK_THR``·b.
 
 **Soft value.** I' is saturated to s12.0 (−2,048 to 2,047) and passed on as the soft value.
 
+**Streak.** The unit counts the pairs of one tseq that leave the line in a row, in the streak
+r (u4.0) with the tseq t of the last such pair. At every mid item of the channel, r becomes 0
+when the fill count is below 12. Otherwise r becomes r + 1 (saturating at 9) when r ≠ 0 and the
+pair read from the line carries tseq t, and 1 when not, and t takes the pair's tseq. A pair is
+clean when it is seeded and r = 9 after it. The pair and the eight before it then carry the
+burst's tseq, so the 33-tap window of its matched-filter output holds no interpolant from before
+the timing move.
+
 **Moments.** The power is w = I^2 + Q^2 of the raw sample y, at most 2^23, and its fourth-power
-term is v = (w >> 4)^2. From the start, a seeded pair at a position p ≤ 127 adds w to M2 (u32),
-v to M4 (u48) and 1 to K (u8). Unseeded pairs and later positions leave them unchanged. M2, M4 and
-K are 0 at the start. The timing move takes effect within the header, so K at p = 127 is the
-header's count plus 96 (an assertion covers this).
+term is v = (w >> 4)^2. Two sets are kept, each of a power sum M2 (u32), a fourth-power sum M4
+(u48) and a count K (u8), all 0 at the start. From the start, a seeded pair at p ≤ 31 adds w, v
+and 1 to the header set, and a clean pair at p ≤ 127 adds them to the record's set. Other pairs
+and later positions leave the sets unchanged. The timing move takes effect early enough in the
+header that every payload pair up to p = 127 is clean. K of the record's set at p = 127 is
+therefore at least 96, at most 96 more than K of the header set and at most 8 below that (an
+assertion covers this).
 
 **Per-channel state.** The unit keeps, per channel, the held on-time sample, the fill count, the
-burst flag, p, the burst's tseq and half flag (all 0 when the channel is enabled), θ, and f, a, b,
-M2, M4 and K (set at the start, so not used before one), the mailbox (cleared when the channel is
-enabled) and the burst store. Every per-channel value is read and written back within one item,
+burst flag, p, the burst's tseq and half flag, r and t (all 0 when the channel is enabled), θ,
+and f, a, b and the two moment sets (set at the start, so not used before one), the mailbox
+(cleared when the channel is enabled) and the burst store. Every per-channel value is read and written back within one item,
 so nothing is forwarded between items.
 
 **Outputs.** One item leaves per processed pair, a fixed number of clocks after its mid item, in
@@ -451,7 +462,8 @@ the order the pairs arrived.
    * - ``cr_lock_o``
      - the lock state after this pair's update
    * - ``cr_m2_o``, ``cr_m4_o``, ``cr_count_o``
-     - M2, M4 and K after this pair at p = 31 and p = 127, and 0 at every other position
+     - M2, M4 and K of the header set after this pair at p = 31, of the record's set at
+       p = 127, and 0 at every other position
    * - ``cr_time_o``, ``cr_freq_o``, ``cr_bseq_o``
      - the seed's station time, coarse frequency (the value before the clamp) and burst sequence at
        p = 31, and 0 at every other position

@@ -794,14 +794,17 @@ Lock
 
 SNR estimate
    The estimate uses only symbols taken after the timing seed has moved the sampling phase. For
-   each burst the carrier unit sums abs(y)^2 and abs(y)^4 of the matched-filter outputs y that it
-   derotates, over the K symbols of a set, giving M2 and M4. From them S = sqrt(max(2·M2^2 − K·M4,
+   the record's field a symbol also needs a matched-filter window that lies wholly after the
+   move, so the symbol and the eight symbols before it must have been sent after the move, and
+   the first eight symbols after the move are left out. For each burst the carrier unit sums
+   abs(y)^2 and abs(y)^4 of the matched-filter outputs y that it derotates, over the K symbols
+   of a set, giving M2 and M4. From them S = sqrt(max(2·M2^2 − K·M4,
    0)), N = M2 − S and E = 10·log10(S/N), with E = −10 dB where S is 0 and E = +20 dB where N is 0
    or less. Two sets are used:
 
    - The record's SNR field (bytes 52 to 53, Es/N0 in dB with 8 fraction bits) takes the header
-     symbols sent after the timing seed took effect and the first 96 payload symbols, so K is
-     between 96 and 128. The field is E limited to −10.00 dB (0xF600) and +20.00 dB (0x1400). A
+     symbols whose window lies after the move and the first 96 payload symbols, so K is between
+     96 and 128. The field is E limited to −10.00 dB (0xF600) and +20.00 dB (0x1400). A
      noiseless burst reads 0x1400.
    - The soft scale takes the header symbols sent after the timing seed took effect (K at most
      32), because it must be ready before the first payload symbol. S is first raised to at least

@@ -3,7 +3,8 @@ module rb_car_chk #(
     parameter int CHANNELS = 32,
     parameter int SPACING  = 32,
     parameter int HDR_LAST = 31,
-    parameter int SET_PAYLOAD = 96
+    parameter int SET_PAYLOAD = 96,
+    parameter int WINDOW_PAIRS = 8
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -179,14 +180,18 @@ module rb_car_chk #(
     out && out_pos == PosLastHeader |-> 32'(out_count) <= HDR_LAST + 1)
   else $error("car ch %0d: %0d header symbols in the moments", out_ch, out_count);
 
-  // the timing move takes effect within the header, so every payload symbol of the set counts
+  // The timing move takes effect early in the header, so every payload symbol of the set
+  // counts. Of the seeded header symbols, at most the first eight are left out because their
+  // filter window reaches back across the move.
   a_count_set :
   assert property (@(posedge clk) disable iff (!rst_n)
     out && out_pos == PosLastSet && header_seen[out_ch] |->
-      32'(out_count) == 32'(header_count[out_ch]) + SET_PAYLOAD)
+      32'(out_count) >= SET_PAYLOAD &&
+      32'(out_count) + 32'(WINDOW_PAIRS) >= 32'(header_count[out_ch]) + SET_PAYLOAD &&
+      32'(out_count) <= 32'(header_count[out_ch]) + SET_PAYLOAD)
   else
     $error(
-        "car ch %0d: %0d symbols in the record's set after %0d in the header",
+        "car ch %0d: %0d symbols in the record's set after %0d seeded in the header",
         out_ch,
         out_count,
         header_count[out_ch]

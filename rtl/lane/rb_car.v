@@ -41,6 +41,7 @@ module rb_car (
 
   `include "rb_defs.vh"
   `include "rb_regs.vh"
+  `include "rb_tim_coef.vh"
 
   // delay line
   localparam DELAY = 12;
@@ -49,6 +50,12 @@ module rb_car (
   localparam PAIR_W = 1 + 4 * RB_MF_W;
   localparam FILL_W = 4;
   localparam [FILL_W-1:0] FILL_MAX = {FILL_W{1'b1}};
+
+  // The matched filter reaches eight pairs back, so a pair's output holds
+  // interpolants of one timing phase only after nine pairs of one tseq.
+  localparam STREAK_W = 4;
+  localparam CLEAN_PAIRS = RB_MF_HALF / 2 + 1;
+  localparam [STREAK_W-1:0] STREAK_CLEAN = CLEAN_PAIRS[STREAK_W-1:0];
 
   // loop arithmetic
   localparam ACC_W = 32;
@@ -75,8 +82,8 @@ module rb_car (
   localparam [RB_POS_W-1:0] POS_MAX = {RB_POS_W{1'b1}};
 
   // context layouts
-  localparam SEQ_W = 2 * RB_MF_W + FILL_W + 1 + RB_POS_W + 2;
-  localparam TRACK_W = ACC_W + AVG_W + POWER_W + HM2_W + HM4_W + COUNT_W;
+  localparam SEQ_W = 2 * RB_MF_W + FILL_W + 1 + RB_POS_W + 2 + STREAK_W + 1;
+  localparam TRACK_W = ACC_W + AVG_W + POWER_W + 2 * (HM2_W + HM4_W + COUNT_W);
   localparam INFO_W = RB_TIME_W + RB_FREQ_W + RB_BSEQ_W;
 
   genvar c;
@@ -319,10 +326,21 @@ module rb_car (
   wire [RB_POS_W-1:0] pos_c1;
   wire                burst_tseq_c1;
   wire                burst_half_c1;
+  wire [STREAK_W-1:0] streak_c1;
+  wire                streak_tseq_c1;
 
   // use initial values on the first visit
-  assign {hold_i_c1, hold_q_c1, fill_c1, active_c1, pos_c1, burst_tseq_c1, burst_half_c1} =
-      first_c1 ? {SEQ_W{1'b0}} : seq_rdata;
+  assign {
+    hold_i_c1,
+    hold_q_c1,
+    fill_c1,
+    active_c1,
+    pos_c1,
+    burst_tseq_c1,
+    burst_half_c1,
+    streak_c1,
+    streak_tseq_c1
+  } = first_c1 ? {SEQ_W{1'b0}} : seq_rdata;
 
   wire pair_c1 = valid_c1 && phase_c1;
   wire start_c1 = pair_c1 && seed_c1 && (fill_c1 >= DELAY[FILL_W-1:0]);
@@ -337,6 +355,9 @@ module rb_car (
   wire [RB_MF_W-1:0] next_hold_i_c1 = phase_c1 ? hold_i_c1 : i_c1;
   wire [RB_MF_W-1:0] next_hold_q_c1 = phase_c1 ? hold_q_c1 : q_c1;
 
+  wire [STREAK_W-1:0] next_streak_c1;
+  wire next_streak_tseq_c1;
+
   assign seq_we = valid_c1;
   assign seq_wdata = {
     next_hold_i_c1,
@@ -345,7 +366,9 @@ module rb_car (
     active_c1 || start_c1,
     next_pos_c1,
     next_tseq_c1,
-    next_half_c1
+    next_half_c1,
+    next_streak_c1,
+    next_streak_tseq_c1
   };
 
   // write the completed pair
@@ -361,10 +384,20 @@ module rb_car (
 
   assign {line_tseq_c1, line_on_i_c1, line_on_q_c1, line_mid_i_c1, line_mid_q_c1} = line_rdata;
 
+  // count the pairs of one tseq leaving the line
+  wire line_ok_c1 = fill_c1 >= DELAY[FILL_W-1:0];
+  wire streak_same_c1 = (streak_c1 != {STREAK_W{1'b0}}) && (line_tseq_c1 == streak_tseq_c1);
+  assign next_streak_c1 = !pair_c1 ? streak_c1 : !line_ok_c1 ? {STREAK_W{1'b0}} :
+      !streak_same_c1 ? {{(STREAK_W - 1) {1'b0}}, 1'b1} :
+      (streak_c1 == STREAK_CLEAN) ? streak_c1 : streak_c1 + 1'b1;
+  assign next_streak_tseq_c1 = !pair_c1 ? streak_tseq_c1 : line_ok_c1 && line_tseq_c1;
+
   // Symbols sent before the timing seed took effect carry the old tseq and take
-  // the phase that the detector chose. Only the later ones feed the moments.
+  // the phase that the detector chose. The moments take a seeded pair only once
+  // its filter window no longer reaches back across the move.
   wire seeded_c1 = line_tseq_c1 == next_tseq_c1;
   wire use_mid_c1 = !seeded_c1 && next_half_c1;
+  wire clean_c1 = seeded_c1 && (next_streak_c1 == STREAK_CLEAN);
 
   // clamp the seeded frequency
   wire [RB_FREQ_W-1:0] clamp_c1 = rg_car_loop_i[RB_CAR_CLAMP_LSB+RB_FREQ_W-1] ?
@@ -387,6 +420,7 @@ module rb_car (
   reg [ACC_W-1:0] theta_c2;
   reg [ACC_W-1:0] seed_freq_c2;
   reg seeded_c2;
+  reg clean_c2;
   reg signed [RB_MF_W-1:0] i_c2;
   reg signed [RB_MF_W-1:0] q_c2;
 
@@ -407,6 +441,7 @@ module rb_car (
     theta_c2     <= start_c1 ? {seed_phase_c1, {(ACC_W - RB_PHASE_W) {1'b0}}} : phase_rdata;
     seed_freq_c2 <= {seed_clamped_c1[RB_FREQ_W-1:0], {(ACC_W - RB_FREQ_W) {1'b0}}};
     seeded_c2    <= seeded_c1;
+    clean_c2     <= clean_c1;
     i_c2         <= use_mid_c1 ? line_mid_i_c1 : line_on_i_c1;
     q_c2         <= use_mid_c1 ? line_mid_q_c1 : line_on_q_c1;
   end
@@ -449,6 +484,7 @@ module rb_car (
   reg [RB_POS_W-1:0] pos_pipe[3:6];
   reg [6:3] start_pipe;
   reg [6:3] seeded_pipe;
+  reg [6:3] clean_pipe;
   reg [ACC_W-1:0] theta_pipe[3:6];
   reg [ACC_W-1:0] freq_pipe[3:6];
   reg [RAW_POWER_W-1:0] power_c6;
@@ -469,6 +505,7 @@ module rb_car (
     pos_pipe[3]   <= pos_c2;
     start_pipe[3] <= start_c2;
     seeded_pipe[3] <= seeded_c2;
+    clean_pipe[3] <= clean_c2;
     theta_pipe[3] <= theta_c2;
     freq_pipe[3]  <= seed_freq_c2;
     for (k = 4; k <= 6; k = k + 1) begin
@@ -477,6 +514,7 @@ module rb_car (
       pos_pipe[k]   <= pos_pipe[k-1];
       start_pipe[k] <= start_pipe[k-1];
       seeded_pipe[k] <= seeded_pipe[k-1];
+      clean_pipe[k] <= clean_pipe[k-1];
       theta_pipe[k] <= theta_pipe[k-1];
       freq_pipe[k]  <= freq_pipe[k-1];
     end
@@ -510,6 +548,7 @@ module rb_car (
   reg [RB_POS_W-1:0] pos_c7;
   reg start_c7;
   reg seeded_c7;
+  reg clean_c7;
   reg [ACC_W-1:0] theta_c7;
   reg [ACC_W-1:0] seed_freq_c7;
   reg signed [ACC_W-1:0] prop_c7;
@@ -538,6 +577,7 @@ module rb_car (
     pos_c7       <= pos_pipe[6];
     start_c7     <= start_pipe[6];
     seeded_c7    <= seeded_pipe[6];
+    clean_c7     <= clean_pipe[6];
     theta_c7     <= theta_pipe[6];
     seed_freq_c7 <= freq_pipe[6];
     prop_c7      <= error_wide_c6 >>> kp_c6;
@@ -557,10 +597,22 @@ module rb_car (
   wire [  HM2_W-1:0] track_m2_c7;
   wire [  HM4_W-1:0] track_m4_c7;
   wire [COUNT_W-1:0] track_count_c7;
+  wire [  HM2_W-1:0] track_hm2_c7;
+  wire [  HM4_W-1:0] track_hm4_c7;
+  wire [COUNT_W-1:0] track_hcount_c7;
 
   // start a burst from the seed
-  assign {track_freq_c7, track_real_c7, track_power_c7, track_m2_c7, track_m4_c7, track_count_c7} =
-      start_c7 ? {seed_freq_c7, {(TRACK_W - ACC_W) {1'b0}}} : track_rdata;
+  assign {
+    track_freq_c7,
+    track_real_c7,
+    track_power_c7,
+    track_m2_c7,
+    track_m4_c7,
+    track_count_c7,
+    track_hm2_c7,
+    track_hm4_c7,
+    track_hcount_c7
+  } = start_c7 ? {seed_freq_c7, {(TRACK_W - ACC_W) {1'b0}}} : track_rdata;
 
   // second-order loop with a clamped integrator
   wire [RB_FREQ_W-1:0] clamp_c7 = rg_car_loop_i[RB_CAR_CLAMP_LSB+RB_FREQ_W-1] ?
@@ -584,13 +636,24 @@ module rb_car (
   wire [POWER_W-1:0] next_power_c7 = track_power_c7 - (track_power_c7 >> AVG_SHIFT) +
       i_sq_wide_c7[POWER_W-1:0] + q_sq_wide_c7[POWER_W-1:0];
 
-  // moments of the seeded symbols up to the set's last position
-  wire in_set_c7 = seeded_c7 && (pos_c7 <= SET_LAST);
+  // moments of the clean symbols up to the set's last position
+  wire in_set_c7 = clean_c7 && (pos_c7 <= SET_LAST);
   wire [HM2_W-1:0] next_m2_c7 = in_set_c7 ?
       track_m2_c7 + {{(HM2_W - RAW_POWER_W) {1'b0}}, power_c7} : track_m2_c7;
   wire [HM4_W-1:0] next_m4_c7 = in_set_c7 ?
       track_m4_c7 + {{(HM4_W - PM_SQ_W) {1'b0}}, power_sq_c7} : track_m4_c7;
   wire [COUNT_W-1:0] next_count_c7 = in_set_c7 ? track_count_c7 + 1'b1 : track_count_c7;
+
+  // moments of the seeded header symbols, for the soft scale
+  wire in_header_c7 = seeded_c7 && (pos_c7 <= HDR_LAST);
+  wire [HM2_W-1:0] next_hm2_c7 = in_header_c7 ?
+      track_hm2_c7 + {{(HM2_W - RAW_POWER_W) {1'b0}}, power_c7} : track_hm2_c7;
+  wire [HM4_W-1:0] next_hm4_c7 = in_header_c7 ?
+      track_hm4_c7 + {{(HM4_W - PM_SQ_W) {1'b0}}, power_sq_c7} : track_hm4_c7;
+  wire [COUNT_W-1:0] next_hcount_c7 = in_header_c7 ? track_hcount_c7 + 1'b1 : track_hcount_c7;
+
+  // give the header set at the header's end and the record's set after it
+  wire header_end_c7 = pos_c7 == HDR_LAST;
 
   reg run_c8;
   reg [RB_EPOCH_W-1:0] epoch_c8;
@@ -602,6 +665,12 @@ module rb_car (
   reg [HM2_W-1:0] m2_c8;
   reg [HM4_W-1:0] m4_c8;
   reg [COUNT_W-1:0] count_c8;
+  reg [HM2_W-1:0] hm2_c8;
+  reg [HM4_W-1:0] hm4_c8;
+  reg [COUNT_W-1:0] hcount_c8;
+  reg [HM2_W-1:0] out_m2_c8;
+  reg [HM4_W-1:0] out_m4_c8;
+  reg [COUNT_W-1:0] out_count_c8;
   reg [RB_MF_W-1:0] soft_c8;
 
   always @(posedge clk or negedge rst_n) begin
@@ -623,6 +692,12 @@ module rb_car (
     m2_c8    <= next_m2_c7;
     m4_c8    <= next_m4_c7;
     count_c8 <= next_count_c7;
+    hm2_c8   <= next_hm2_c7;
+    hm4_c8   <= next_hm4_c7;
+    hcount_c8 <= next_hcount_c7;
+    out_m2_c8 <= header_end_c7 ? next_hm2_c7 : next_m2_c7;
+    out_m4_c8 <= header_end_c7 ? next_hm4_c7 : next_m4_c7;
+    out_count_c8 <= header_end_c7 ? next_hcount_c7 : next_count_c7;
     soft_c8  <= soft_c7;
   end
 
@@ -631,7 +706,9 @@ module rb_car (
   assign phase_we = run_c8;
   assign phase_wdata = theta_c8;
   assign track_we = run_c8;
-  assign track_wdata = {freq_c8, real_c8, power_c8, m2_c8, m4_c8, count_c8};
+  assign track_wdata = {
+    freq_c8, real_c8, power_c8, m2_c8, m4_c8, count_c8, hm2_c8, hm4_c8, hcount_c8
+  };
   assign info_re = run_c8 && (pos_c8 == HDR_LAST);
 
   wire lock_c11;
@@ -668,9 +745,9 @@ module rb_car (
     ch_c9    <= ch_c8;
     epoch_c9 <= epoch_c8;
     pos_c9   <= pos_c8;
-    m2_c9    <= m2_c8;
-    m4_c9    <= m4_c8;
-    count_c9 <= count_c8;
+    m2_c9    <= out_m2_c8;
+    m4_c9    <= out_m4_c8;
+    count_c9 <= out_count_c8;
     soft_c9  <= soft_c8;
   end
 
