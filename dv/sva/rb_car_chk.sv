@@ -1,34 +1,36 @@
 // Carrier loop checker
 module rb_car_chk #(
     parameter int CHANNELS = 32,
-    parameter int SPACING  = 32,
+    parameter int SPACING = 32,
     parameter int HDR_LAST = 31,
     parameter int SET_PAYLOAD = 96,
     parameter int WINDOW_PAIRS = 8
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [CHANNELS-1:0] start,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [CHANNELS-1:0]      start,
+    input logic [CHANNELS-1:0][1:0] epoch,
     // matched-filter items
-    input logic                item,
-    input logic [         4:0] item_ch,
+    input logic                     item,
+    input logic [         4:0]      item_ch,
     // seed mailbox
-    input logic                post,
-    input logic [         4:0] post_ch,
-    input logic [CHANNELS-1:0] mb_valid,
-    input logic                take,
-    input logic [         4:0] take_ch,
-    input logic                take_stale,
-    input logic [        15:0] take_gap,
-    input logic                burst,
-    input logic [         4:0] burst_ch,
+    input logic                     post,
+    input logic [         4:0]      post_ch,
+    input logic [CHANNELS-1:0]      mb_valid,
+    input logic                     take,
+    input logic [         4:0]      take_ch,
+    input logic                     take_stale,
+    input logic [        15:0]      take_gap,
+    input logic                     burst,
+    input logic [         4:0]      burst_ch,
     // carrier items
-    input logic                out,
-    input logic [         4:0] out_ch,
-    input logic [        12:0] out_pos,
-    input logic [        31:0] out_m2,
-    input logic [        47:0] out_m4,
-    input logic [         7:0] out_count
+    input logic                     out,
+    input logic [         4:0]      out_ch,
+    input logic [         1:0]      out_epoch,
+    input logic [        12:0]      out_pos,
+    input logic [        31:0]      out_m2,
+    input logic [        47:0]      out_m4,
+    input logic [         7:0]      out_count
 );
 
   localparam logic [12:0] PosMax = '1;
@@ -46,6 +48,11 @@ module rb_car_chk #(
   logic [CHANNELS-1:0][12:0] last_pos;
   logic [CHANNELS-1:0][7:0] header_count;
   logic [CHANNELS-1:0] header_seen;
+
+  // An item already past the carrier's epoch check when its channel was disabled
+  // still leaves after a quick enable. Only items of the channel's current epoch
+  // belong to the new burst sequence.
+  wire current = out && out_epoch == epoch[out_ch];
 
   // count posts and consumptions of each mailbox since the channel started
   always @(posedge clk or negedge rst_n) begin
@@ -69,10 +76,10 @@ module rb_car_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_item <= '0;
-      seen_item  <= '0;
-      in_header  <= '0;
-      seen_out   <= '0;
-      last_pos   <= '0;
+      seen_item <= '0;
+      in_header <= '0;
+      seen_out <= '0;
+      last_pos <= '0;
       header_count <= '0;
       header_seen <= '0;
     end else begin
@@ -85,16 +92,16 @@ module rb_car_chk #(
         end
         if (start[c]) begin
           in_header[c] <= 1'b0;
-          seen_out[c]  <= 1'b0;
+          seen_out[c] <= 1'b0;
           header_seen[c] <= 1'b0;
         end else begin
-          if (out && out_ch == 5'(c) && out_pos == PosLastHeader) begin
+          if (current && out_ch == 5'(c) && out_pos == PosLastHeader) begin
             header_count[c] <= out_count;
             header_seen[c]  <= 1'b1;
           end
           if (burst && burst_ch == 5'(c)) in_header[c] <= 1'b1;
-          else if (out && out_ch == 5'(c) && out_pos == PosLastHeader) in_header[c] <= 1'b0;
-          if (out && out_ch == 5'(c)) begin
+          else if (current && out_ch == 5'(c) && out_pos == PosLastHeader) in_header[c] <= 1'b0;
+          if (current && out_ch == 5'(c)) begin
             seen_out[c] <= 1'b1;
             last_pos[c] <= out_pos;
           end
@@ -156,13 +163,16 @@ module rb_car_chk #(
   // positions count up by one from 0 and saturate
   a_pos_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out && seen_out[out_ch] && out_pos != '0 |->
+    current && seen_out[out_ch] && out_pos != '0 |->
       out_pos == last_pos[out_ch] + 1'b1 || (out_pos == PosMax && last_pos[out_ch] == PosMax))
   else $error("car ch %0d: position %0d after %0d", out_ch, out_pos, last_pos[out_ch]);
 
   a_pos_first :
-  assert property (@(posedge clk) disable iff (!rst_n) out && !seen_out[out_ch] |-> out_pos == '0)
-  else $error("car ch %0d: first item at position %0d", out_ch, out_pos);
+  assert property (@(posedge clk) disable iff (!rst_n) current && !seen_out[out_ch] |-> out_pos == '0)
+  else $error("car ch %0d: first item of epoch %0d at position %0d", out_ch, out_epoch, out_pos);
+
+  c_old_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) out && !current);
 
   a_out_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out, mb_valid}))
@@ -185,7 +195,7 @@ module rb_car_chk #(
   // filter window reaches back across the move.
   a_count_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out && out_pos == PosLastSet && header_seen[out_ch] |->
+    current && out_pos == PosLastSet && header_seen[out_ch] |->
       32'(out_count) >= SET_PAYLOAD &&
       32'(out_count) + 32'(WINDOW_PAIRS) >= 32'(header_count[out_ch]) + SET_PAYLOAD &&
       32'(out_count) <= 32'(header_count[out_ch]) + SET_PAYLOAD)
