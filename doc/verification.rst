@@ -384,6 +384,152 @@ must parse, or the run fails.
         - 1: the reset of ``reset_line`` falls in a clock where every port is busy
         - no
 
+Lane testbench
+--------------
+
+The lane testbench checks the front end bit by bit. Its top module ``rb_lane_tb``
+(``dv/tb/lane``) holds one ``rb_lane`` of lane 0 with its context RAMs and soft buffers, the
+sample source ``rb_axis_src``, a model of the register block and ``rb_lane_dec``, a model of the
+decoder's side of the lane. Monitors bound to each unit by module name write every item that
+crosses a unit boundary to a text file, one item a line with its clock. After the run,
+``dv/model/lanecmp.py`` feeds the bit-true model of the lane (``dv/model/bittrue.py``, written
+from the section "Lane arithmetic" of the design guide and from the interface specification)
+and compares, item by item and bit by bit, every boundary it models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``rb_axis_src``
+     - plays ``lane0.txt`` as in the top-level testbench, with the lane spacing checks
+   * - register model
+     - drives the configuration inputs from the register writes of ``setup.txt`` and
+       ``actions.txt`` with the meanings and reset values of the interface specification: the
+       enable, a start flag in the first clock of an enable, an epoch that steps when the enable
+       falls, ``CH_STEP`` and the receiver registers. A poll of ``CH_STATUS`` waits 256 clocks
+       and then until the lane's busy flag of the channel is low and the decoder model holds
+       nothing of it.
+   * - ``rb_lane_dec``
+     - keeps each channel's burst descriptors, takes tickets in order, reads the chunk that a
+       ticket names (320 steps, or the rest of the burst for the final chunk) one word at a time,
+       and then returns the free pointer (the first step of the next chunk, or the burst's end
+       rounded up to a word). An abort releases its burst at the resume step. A third
+       descriptor of one channel and a final flag on the wrong chunk are errors.
+   * - ``rb_lane_*_mon``
+     - one monitor per unit, bound in ``dv/tb/lane/rb_lane_bind.sv`` with the unit's port names
+       only
+
+.. list-table:: Boundary files
+   :header-rows: 1
+
+   * - file
+     - items
+   * - ``port.txt``
+     - samples accepted at the lane port, and lane error pulses
+   * - ``ig.txt``
+     - ingest to timing
+   * - ``tm.txt``, ``tseed.txt``
+     - timing to detector and carrier, and the timing seeds taken in
+   * - ``cs.txt``, ``dst.txt``, ``arm.txt``
+     - carrier seeds with the burst detection fields, detector statistics events, re-arms
+       from the header unit
+   * - ``cr.txt``
+     - carrier symbols to the header unit
+   * - ``wr.txt``, ``sp_buf.txt``, ``bi.txt``, ``sp_st.txt``
+     - soft words written to the buffer, descriptors, tickets, aborts and free pointers,
+       burst information, statistics events and interrupt causes
+   * - ``sb.txt``
+     - soft-buffer reads granted and answered, and tickets released to the decoder
+   * - ``cfg.txt``
+     - every change of the configuration and of the reset, in the clock in which the lane sees it
+
+Each stage is checked in isolation: its model takes the RTL's own upstream items, so that a
+mismatch in one stage does not hide the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - model input from the run
+     - compared
+   * - ingest
+     - accepted samples
+     - every item and lane error, with its clock (six clocks after the transfer)
+   * - timing
+     - ingest items, timing seeds
+     - every item, with its clock (21 clocks after the ingest item)
+   * - detector
+     - timing items, re-arms
+     - every field of the carrier seeds, timing seeds and ``DETECTED`` events, with their clock
+       (25 clocks after the timing item)
+   * - carrier
+     - timing items, carrier seeds
+     - every field of every item except ``cr_count_o``, without clocks
+   * - header and soft path
+     - carrier items, free pointers
+     - soft words with their addresses, tickets, descriptors and aborts as one stream, re-arms
+       and statistics events as one stream, and burst information, without clocks
+
+Streams are compared in order within each channel. Items in flight at a reset are not expected.
+The section gives no latency for the carrier and header units, so their clocks are not compared,
+and the outputs of an item presented within 64 clocks before a reset may be missing. The lane's
+ports do not show the carrier's K, so the header model takes K from the carrier model at the same
+item. The detector model uses the reset value of ``DET_FLOOR``. The section does not give the
+clock at which the detector takes a re-arm, so the model takes a re-arm posted at clock t with the
+channel's first output presented after clock t − 21, which gives the same output for any value
+from 1 to 24.
+
+Some checks need no model and compare no clocks. The detector's carrier seeds must carry burst
+sequence numbers from 0 in every enable, and each declaration must count once in ``DETECTED``.
+The burst information must carry the rate, message count, spare bit and burst sequence number of
+the case's bursts, in order within each enable. In a noiseless case every soft value written to
+the buffer must have the sign of its coded bit, and exactly the punctured bits must be erasures,
+at consecutive word addresses from the descriptor's start. Every word the decoder model reads
+must be the last word written to its address.
+
+For the first differing item of each boundary, the comparator prints the channel, the item's
+index within the channel (sample, interpolant, declaration, pair or event), its clock where
+compared and both values. The run passes only if every compared boundary matched and each
+carried at least its minimum number of items (1,000 ingest items, 500 timing items, 100 carrier
+items and 100 soft words by default, and at least one item on every other boundary, lane errors
+included; a case can raise these with ``min_items``). A boundary without items therefore fails.
+The soft-value signs are compared in noiseless cases only. The comparator then prints ``PASS
+rb_lane_tb <case>`` as its last line.
+
+Lane cases are JSON descriptions in the top-level format, named ``lane_*.json``, with a ``lane``
+object: ``lines`` (lane lines played), ``reset_line`` (the lane is reset there and the case runs
+again from the register setup), ``tail_clocks``, ``min_items``, ``drain`` (false leaves out the
+wait for a disabled channel to drain) and ``foreign_lines`` (lines before which a sample for a
+channel of the other lane is inserted, for orders without empty slots).
+``dv/model/lanegen.py`` writes them into ``build/lane/<case>``. ``make <case>.lane-verilator``
+and ``make <case>.lane-sim`` run one case and fail on a mismatch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+   * - ``lane_rates``
+     - noiseless bursts at 4, 3, 2 and 1 Msym/s on four channels with carrier offsets up to 0.9%
+       of the symbol rate and clock offsets up to 100 ppm, round-robin order. This and every
+       other case also carry two or three samples for a channel of the other lane
+   * - ``lane_shuffled``
+     - eight noiseless channels at 1.5 to 4 Msym/s in an order shuffled every period
+   * - ``lane_noise``
+     - four channels at Es/N0 6 dB with random carrier and clock offsets
+   * - ``lane_back_to_back``
+     - back-to-back rate-3/4 bursts with 16-symbol guards on two channels, and a burst without a
+       valid header and one with the reserved rate, each followed by a valid burst
+   * - ``lane_reconfig``
+     - a channel disabled in its burst, given another symbol rate and enabled again, while two
+       others run
+   * - ``lane_reenable``
+     - as ``lane_reconfig``, with the channel enabled again three clocks after its disable,
+       before it has drained
+   * - ``lane_reset``
+     - the lane reset in mid-burst on three channels, then the whole case again
+
 Unit testbenches
 ----------------
 
@@ -397,7 +543,8 @@ Tests
 -----
 
 ``make test`` runs the unit testbenches, the cases of ``TOP_CASES`` in Verilator and the cases of
-``SIM_CASES`` in the simulator. A case in ``KNOWN_FAIL`` runs and reports, but does not fail the
+``SIM_CASES`` in the simulator, and the lane cases of ``LANE_CASES`` in Verilator and of
+``LANE_SIM_CASES`` in the simulator. A case in ``KNOWN_FAIL`` runs and reports, but does not fail the
 target, and must be listed in the README's known issues.
 
 .. list-table::
