@@ -197,7 +197,7 @@ module rb_car_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     current && out_pos == PosLastSet && header_seen[out_ch] |->
       32'(out_count) >= SET_PAYLOAD &&
-      32'(out_count) + 32'(WINDOW_PAIRS) >= 32'(header_count[out_ch]) + SET_PAYLOAD &&
+      32'(out_count) + WINDOW_PAIRS >= 32'(header_count[out_ch]) + SET_PAYLOAD &&
       32'(out_count) <= 32'(header_count[out_ch]) + SET_PAYLOAD)
   else
     $error(
