@@ -323,7 +323,19 @@ bind rb_rec rb_rec_chk u_rec_chk (
     .return_count (u_adm.return_count),
     .in_fire      (u_adm.in_fire),
     .drop_pending (u_drop.pending_q),
-    .drop_add     (drop_add)
+    .drop_add     (drop_add),
+    .ring_size    (rg_ring_size_i),
+    .prod         (rc_ring_prod_o),
+    .cons         (u_adm.cons_q),
+    .slot         (u_axi.slot_q),
+    .ch_enable    (rg_ch_enable_i),
+    .pa_abort     (pa_abort_i),
+    .pa_ch        (pa_ch_i),
+    .pa_bseq      (pa_bseq_i),
+    .first_in     (u_adm.is_first && u_adm.ch_on),
+    .in_ch        (u_adm.in_ch_q),
+    .head_ch      (q_ch),
+    .head_record  (q_record)
 );
 
 bind rb_sbuf rb_sbuf_chk u_sbuf_chk (

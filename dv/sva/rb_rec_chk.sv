@@ -40,10 +40,25 @@ module rb_rec_chk #(
     input logic [                3:0] return_count,
     input logic                       in_fire,
     input logic [CHANNELS*PEND_W-1:0] drop_pending,
-    input logic [CHANNELS*PEND_W-1:0] drop_add
+    input logic [CHANNELS*PEND_W-1:0] drop_add,
+    input logic [         RING_W-1:0] ring_size,
+    input logic [         RING_W-1:0] prod,
+    input logic [         RING_W-1:0] cons,
+    input logic [         RING_W-1:0] slot,
+    input logic [       CHANNELS-1:0] ch_enable,
+    input logic                       pa_abort,
+    input logic [                5:0] pa_ch,
+    input logic [               15:0] pa_bseq,
+    input logic                       first_in,
+    input logic [                5:0] in_ch,
+    input logic [                5:0] head_ch,
+    input logic [              511:0] head_record
 );
 
   localparam logic [1:0] BurstIncr = 2'b01;
+  localparam int IdxLsb = 352 + 8;
+  localparam int CountLsb = 352 + 11;
+  localparam int BseqLsb = 384;
   localparam logic [2:0] Size16 = 3'd4;
 
   int unsigned launched;
@@ -218,6 +233,116 @@ module rb_rec_chk #(
   a_drop_overflow :
   assert property (p_drop_overflow)
   else $error("pending drop count wraps");
+
+  // distance forward from one slot to another
+  function automatic int ring_distance(int from, int to);
+    return (to >= from) ? to - from : to + int'(ring_size) - from;
+  endfunction
+
+  int unsigned free_slots;
+  logic [2:0] head_idx;
+  logic [2:0] head_count;
+  logic [15:0] head_bseq;
+  logic last_seen[CHANNELS];
+  logic [2:0] last_idx[CHANNELS];
+  logic [2:0] last_count[CHANNELS];
+  logic [15:0] last_bseq[CHANNELS];
+  logic cut_all[CHANNELS];
+  logic cut_bseq[CHANNELS][logic [15:0]];
+  int unsigned firsts[CHANNELS];
+  int unsigned drops[CHANNELS];
+  logic drops_ok;
+
+  always_comb begin
+    free_slots = (cons == prod) ? int'(ring_size) - 1 : ring_distance(prod, cons) - 1;
+    head_idx   = head_record[IdxLsb+:3];
+    head_count = head_record[CountLsb+:3];
+    head_bseq  = head_record[BseqLsb+:16];
+    drops_ok   = 1'b1;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (drops[c] > firsts[c]) drops_ok = 1'b0;
+    end
+  end
+
+  // track the records launched per channel, the bursts that were cut, and the drop counts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        last_seen[c] <= 1'b0;
+        cut_all[c] <= 1'b0;
+        cut_bseq[c].delete();
+        firsts[c] <= 0;
+        drops[c] <= 0;
+      end
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        drops[c] <= drops[c] + int'(drop_add[c*PEND_W+:PEND_W]);
+        if (!ch_enable[c] || stop_proc) begin
+          cut_all[c] <= 1'b1;
+          cut_bseq[c].delete();
+        end else if (launch && head_ch == c && head_idx == 0) begin
+          cut_all[c] <= 1'b0;
+        end
+      end
+      if (pa_valid && pa_ready && pa_abort) cut_bseq[pa_ch][pa_bseq] = 1'b1;
+      if (in_fire && first_in) firsts[in_ch] <= firsts[in_ch] + 1;
+      if (launch) begin
+        last_seen[head_ch]  <= 1'b1;
+        last_idx[head_ch]   <= head_idx;
+        last_count[head_ch] <= head_count;
+        last_bseq[head_ch]  <= head_bseq;
+      end
+    end
+  end
+
+  // writes go only to free slots, and reservations fit in them
+  property p_ring_slot;
+    @(posedge clk) disable iff (!rst_n) launch |-> ring_distance(prod, slot) < free_slots;
+  endproperty
+
+  property p_reserved_free;
+    @(posedge clk) disable iff (!rst_n)
+      int'(reserved) + ((cons == prod) ? 0 : int'(ring_size) - 1 - free_slots) <= int'(ring_size) - 1;
+  endproperty
+
+  // a burst's records leave in order and each once
+  property p_record_order;
+    @(posedge clk) disable iff (!rst_n)
+      launch && head_idx != 0 |-> last_seen[head_ch] && last_bseq[head_ch] == head_bseq
+      && head_idx == last_idx[head_ch] + 3'd1 && head_idx <= head_count;
+  endproperty
+
+  // a new burst starts only after the last one is complete or was cut
+  property p_record_complete;
+    @(posedge clk) disable iff (!rst_n)
+      launch && head_idx == 0 |-> !last_seen[head_ch] || last_idx[head_ch] == last_count[head_ch]
+      || cut_all[head_ch] || cut_bseq[head_ch].exists(last_bseq[head_ch]);
+  endproperty
+
+  // no channel counts more dropped bursts than bursts that reached the ring stage
+  property p_drop_once;
+    @(posedge clk) disable iff (!rst_n) drops_ok;
+  endproperty
+
+  a_ring_slot :
+  assert property (p_ring_slot)
+  else $error("write to slot %0d outside the free slots (prod %0d, cons %0d)", slot, prod, cons);
+
+  a_reserved_free :
+  assert property (p_reserved_free)
+  else $error("reservations %0d exceed the free slots", reserved);
+
+  a_record_order :
+  assert property (p_record_order)
+  else $error("record %0d of burst %0d on channel %0d out of order", head_idx, head_bseq, head_ch);
+
+  a_record_complete :
+  assert property (p_record_complete)
+  else $error("channel %0d starts a burst before the last one is complete", head_ch);
+
+  a_drop_once :
+  assert property (p_drop_once)
+  else $error("more dropped bursts than bursts at the ring stage");
 
   c_full_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n) launched - responses == MAX_OUTSTANDING);
