@@ -1,5 +1,10 @@
 // Scheduler proof harness at four channels
-module rb_dec_sched_fv (
+module rb_dec_sched_fv #(
+    parameter DEPTH = 16,
+    // tickets a lane leaves waiting per channel, standing for the soft-buffer capacity
+    parameter QCAP  = 4,
+    parameter BOUND = 24
+) (
     input wire       clk,
     input wire       rst_n,
     input wire [3:0] enable,
@@ -28,17 +33,7 @@ module rb_dec_sched_fv (
   localparam A_W = CNT_W + 1;
   localparam PTR_W = 1;
   localparam PEND_W = 5;
-  localparam DEPTH = 16;
-  localparam Q_W = 4;
-  // tickets a lane leaves waiting per channel, standing for the soft-buffer capacity
-  localparam QCAP = 4;
-`ifdef LIVENESS
-  // clocks between two events of one lane, longest run of either ready low, and the bound
-  localparam LANE_GAP = 4;
-  localparam READY_GAP = 1;
-  localparam BOUND = 24;
-`endif
-
+  localparam Q_W = $clog2(DEPTH);
   wire                  sc_issue;
   wire                  sc_marker;
   wire [      CH_W-1:0] sc_ch;
@@ -601,63 +596,29 @@ module rb_dec_sched_fv (
   end
 
 `ifdef LIVENESS
-  // fair datapath and rate-limited lanes
-  reg [3:0] lane_gap_q   [    0:1];
-  reg [1:0] chunk_gap_q;
-  reg [1:0] marker_gap_q;
-  reg [5:0] wait_q       [0:NCH-1];
-  always @(*) begin
-    if (!init_q) begin
-      for (l = 0; l < 2; l = l + 1) begin
-        if (lane_gap_q[l] != 0) begin
-          assume (!bd_valid[l] && !tk_valid[l] && !ab_valid[l]);
-        end
-      end
-      if (chunk_gap_q >= READY_GAP) begin
-        assume (chunk_ready);
-      end
-      if (marker_gap_q >= READY_GAP) begin
-        assume (marker_ready);
-      end
+  // due work per channel, and lane activity
+  wire [NCH-1:0] due_vec;
+  genvar gd;
+  generate
+    for (gd = 0; gd < NCH; gd = gd + 1) begin : g_due
+      assign due_vec[gd] = due[gd];
     end
-  end
-  always @(posedge clk) begin
-    if (init_q) begin
-      lane_gap_q[0] <= 4'd0;
-      lane_gap_q[1] <= 4'd0;
-      chunk_gap_q   <= 2'd0;
-      marker_gap_q  <= 2'd0;
-      for (c = 0; c < NCH; c = c + 1) begin
-        wait_q[c] <= 6'd0;
-      end
-    end else begin
-      for (l = 0; l < 2; l = l + 1) begin
-        if (bd_valid[l] || tk_valid[l] || ab_valid[l]) begin
-          lane_gap_q[l] <= LANE_GAP - 1;
-        end else if (lane_gap_q[l] != 0) begin
-          lane_gap_q[l] <= lane_gap_q[l] - 4'd1;
-        end
-      end
-      chunk_gap_q  <= chunk_ready ? 2'd0 : chunk_gap_q + 2'd1;
-      marker_gap_q <= marker_ready ? 2'd0 : marker_gap_q + 2'd1;
+  endgenerate
 
-      // clocks a channel has had a chunk or a marker due without an issue
-      for (c = 0; c < NCH; c = c + 1) begin
-        if (due[c] && !(sc_issue && (sc_ch == c))) begin
-          wait_q[c] <= wait_q[c] + 6'd1;
-        end else begin
-          wait_q[c] <= 6'd0;
-        end
-      end
-    end
-  end
-  always @(posedge clk) begin
-    if (!init_q) begin
-      for (c = 0; c < NCH; c = c + 1) begin
-        assert (wait_q[c] < BOUND);
-      end
-    end
-  end
+  rb_dec_sched_wait #(
+      .NCH  (NCH),
+      .CH_W (CH_W),
+      .BOUND(BOUND)
+  ) u_wait (
+      .clk         (clk),
+      .init        (init_q),
+      .due         (due_vec),
+      .issue       (sc_issue),
+      .issue_ch    (sc_ch),
+      .lane_event  (bd_valid | tk_valid | ab_valid),
+      .chunk_ready (chunk_ready),
+      .marker_ready(marker_ready)
+  );
 `endif
 
 endmodule
