@@ -201,19 +201,30 @@ $(RESULTS)/load_alone.compare.result: $(RESULTS)/full_load.top-verilator.result 
 # Prove the decoder scheduler at four channels, then reach its cover points. sby exits
 # non-zero on a failed or undecided proof.
 FORMAL_BUILD := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 900
+
+# Each proof runs as one sby task. Only a PASS counts: a failed, undecided or crashed task fails the
+# target. The task's mode and any bounded depth are printed with its result.
+FORMAL_TASKS ?= rb_dec_sched:prove rb_dec_sched:bound rb_dec_sched:cover rb_rec:bmc rb_rec:cover
 
 formal:
-	@echo "formal: decoder scheduler, prove"
 	@mkdir -p $(FORMAL_BUILD)
-	cd formal && sby -f -d $(abspath $(FORMAL_BUILD))/prove rb_dec_sched.sby prove \
-	  > $(abspath $(FORMAL_BUILD))/prove.log 2>&1 \
-	  || { tail -n 20 $(FORMAL_BUILD)/prove.log; exit 1; }
-	@tail -n 2 $(FORMAL_BUILD)/prove.log
-	@echo "formal: decoder scheduler, cover"
-	cd formal && sby -f -d $(abspath $(FORMAL_BUILD))/cover rb_dec_sched.sby cover \
-	  > $(abspath $(FORMAL_BUILD))/cover.log 2>&1 \
-	  || { tail -n 20 $(FORMAL_BUILD)/cover.log; exit 1; }
-	@tail -n 2 $(FORMAL_BUILD)/cover.log
+	@status=0; \
+	for item in $(FORMAL_TASKS); do \
+	  proof=$${item%%:*}; task=$${item##*:}; \
+	  mode=$$(sed -n "s/^$$task: mode //p" formal/$$proof.sby); \
+	  depth=$$(sed -n "s/^$$task: depth //p" formal/$$proof.sby); \
+	  echo "formal: $$proof $$task ($$mode$${depth:+, depth $$depth})"; \
+	  log=$(abspath $(FORMAL_BUILD))/$$proof-$$task.log; \
+	  ( cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$$proof-$$task \
+	    $$proof.sby $$task ) > $$log 2>&1; \
+	  if grep -q "DONE (PASS, rc=0)" $$log; then \
+	    echo "PASS $$proof $$task, $$(grep -o 'Elapsed clock time.*' $$log | tail -n 1)"; \
+	  else \
+	    echo "FAIL $$proof $$task"; grep -v "Treating undriven" $$log | tail -n 15; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # Apply each deliberate test bug of the mutant table to a copy and run its test there. CI runs
 # the shares of the units with their own testbench. The other shares each rebuild the top-level
