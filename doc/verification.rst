@@ -449,6 +449,92 @@ The receiver's figures are measured by the performance targets (``make perf-mer`
 ``perf-freq``), which run outside CI and print each figure beside its target. A check that a
 disable meets a chunk in the decoder is not written, because the ports do not show it.
 
+Formal proofs
+-------------
+
+``make formal`` runs every proof of ``formal/`` with SymbiYosys, one task at a time, and prints
+each task's mode, its depth where it has one, and its result. A task passes only when SymbiYosys
+reports PASS. A failed task, an undecided proof, a crash or a task that runs past
+``FORMAL_TIMEOUT`` (900 s) fails the target. The proofs read the RTL of the scheduler and of the
+records unit unchanged. The harnesses state each property as an immediate assertion, because the
+proof front end takes no temporal operators. The checkers ``rb_dec_chk`` and ``rb_rec_chk`` carry
+the properties as concurrent assertions, so every top-level test checks them at full size, with
+the exceptions given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - size
+     - method
+     - properties
+   * - ``rb_dec_sched`` ``prove``
+     - 4 channels on 2 lanes, 16-deep ticket queues, at most 4 tickets waiting per channel,
+       2-bit tags, bursts of 1 to 4 chunks
+     - k-induction, depth 3 (Bitwuzla)
+     - every chunk is issued once, in order, with its burst's tag, index, final flag and start;
+       one marker per aborted burst; a ticket leaves only from a channel that has one; whenever
+       work waits and the datapath takes both kinds of item, one ticket or marker leaves; the
+       pending counts, busy flags and queue contents match the reference; no ticket or
+       descriptor is lost
+   * - ``rb_dec_sched`` ``bound``
+     - as ``prove``, with each lane posting at most one event every 4 clocks and neither ready
+       input low for two clocks running
+     - bounded model check from reset, depth 29 (ABC ``bmc3``)
+     - a channel with a chunk or marker due is served within 24 clocks
+   * - ``rb_dec_sched`` ``cover``
+     - as ``prove``
+     - cover, depth 16
+     - final chunk after earlier ones, both kinds of marker, a discarded ticket, a chunk issued
+       from the burst-end queue
+   * - ``rb_rec`` ``bmc``
+     - admission, record queue and AXI4 manager at 2 channels, ring of 4 to 8 slots, bursts of
+       1 to 4 records, at most 4 writes outstanding
+     - bounded model check from reset, depth 10 (ABC ``bmc3``)
+     - see below
+   * - ``rb_rec`` ``cover``
+     - as ``bmc``
+     - cover, depth 14
+     - a complete burst published, an error response with writes outstanding, a refused burst, a
+       stop that cuts an admitted burst, a write launched while an earlier one is unanswered
+
+The ``bound`` task takes the assertions of the ``prove`` task as assumptions. That is sound
+because ``prove`` shows them in every reachable state, and ``bound`` only narrows the inputs. It
+then checks the wait bound alone. Because the check is bounded, it only covers waits that start
+in the first few clocks after reset. The bound applies to the harness's 4-clock lane spacing and
+1-clock ready gaps. At full size, simulation checks ``a_bounded``, counted in issue opportunities.
+
+The records harness drives the units with a parity-side source and an AXI4 subordinate. The
+source sends, per channel, bursts of 1 to 4 records in index order, or an abort after the first
+record, and nothing for a disabled channel. The subordinate stalls the address and data channels
+at will and may return SLVERR or hold a response for any time, but answers only a write whose
+address and last beat have both arrived. Software moves ``RING_CONS`` forward over published
+records only, and restarts the ring only from idle. Up to the depth of the ``bmc`` task, the
+harness checks that:
+
+- every write goes to a slot from ``RING_PROD`` up to the slot before ``RING_CONS``, so it never
+  touches a record that software has not read, and the ring never fills completely;
+- ``RING_RSVD`` plus the unread records never exceeds ``RING_SIZE`` − 1, and covers every
+  outstanding write while the ring runs;
+- the records of each burst are written in index order and each once, and a channel's next burst
+  starts only after the previous one was written in full or was cut by an abort, a disable, a
+  stop or an error response;
+- each dropped-burst count is attributed to one burst (refused at admission, cut by a stop, or
+  ending in a write at or after a failed one), no burst is counted twice, and no burst whose last
+  record was published is counted.
+
+The message bits are left free. The unit's 16-bit burst number is cut to 3 bits in the harness,
+so the source is kept from reusing a number while a record with it is still in the unit, which
+the full-width number guarantees. The top-level glue of the records unit (the clock of delay on
+a stop and the sum of the drop counts) is restated in the harness, not read from ``rb_rec``.
+
+In simulation, ``rb_rec_chk`` checks the first three items as ``a_ring_slot``,
+``a_reserved_free``, ``a_record_order`` and ``a_record_complete``. It checks the drop count only
+as a total (``a_drop_once``): no channel counts more dropped bursts than bursts that reached the
+ring stage. ``rb_dec_chk`` holds its own reference of the scheduler with the ordering properties,
+and ``a_bounded`` bounds the wait in issue opportunities, not in clocks, because the lanes of the
+full design are not spaced as in the harness.
+
 Cover points
 ------------
 
