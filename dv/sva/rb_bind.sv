@@ -335,7 +335,9 @@ bind rb_rec rb_rec_chk u_rec_chk (
     .first_in     (u_adm.is_first && u_adm.ch_on),
     .in_ch        (u_adm.in_ch_q),
     .head_ch      (q_ch),
-    .head_record  (q_record)
+    .head_idx     (q_record[362:360]),
+    .head_count   (q_record[365:363]),
+    .head_bseq    (q_record[399:384])
 );
 
 bind rb_sbuf rb_sbuf_chk u_sbuf_chk (

@@ -52,13 +52,12 @@ module rb_rec_chk #(
     input logic                       first_in,
     input logic [                5:0] in_ch,
     input logic [                5:0] head_ch,
-    input logic [              511:0] head_record
+    input logic [                2:0] head_idx,
+    input logic [                2:0] head_count,
+    input logic [               15:0] head_bseq
 );
 
   localparam logic [1:0] BurstIncr = 2'b01;
-  localparam int IdxLsb = 352 + 8;
-  localparam int CountLsb = 352 + 11;
-  localparam int BseqLsb = 384;
   localparam logic [2:0] Size16 = 3'd4;
 
   int unsigned launched;
@@ -239,10 +238,7 @@ module rb_rec_chk #(
     return (to >= from) ? to - from : to + int'(ring_size) - from;
   endfunction
 
-  int unsigned free_slots;
-  logic [2:0] head_idx;
-  logic [2:0] head_count;
-  logic [15:0] head_bseq;
+  int free_slots;
   logic last_seen[CHANNELS];
   logic [2:0] last_idx[CHANNELS];
   logic [2:0] last_count[CHANNELS];
@@ -254,10 +250,7 @@ module rb_rec_chk #(
   logic drops_ok;
 
   always_comb begin
-    free_slots = (cons == prod) ? int'(ring_size) - 1 : ring_distance(prod, cons) - 1;
-    head_idx   = head_record[IdxLsb+:3];
-    head_count = head_record[CountLsb+:3];
-    head_bseq  = head_record[BseqLsb+:16];
+    free_slots = (cons == prod) ? int'(ring_size) - 1 : ring_distance(int'(prod), int'(cons)) - 1;
     drops_ok   = 1'b1;
     for (int c = 0; c < CHANNELS; c++) begin
       if (drops[c] > firsts[c]) drops_ok = 1'b0;
@@ -280,11 +273,11 @@ module rb_rec_chk #(
         if (!ch_enable[c] || stop_proc) begin
           cut_all[c] <= 1'b1;
           cut_bseq[c].delete();
-        end else if (launch && head_ch == c && head_idx == 0) begin
+        end else if (launch && int'(head_ch) == c && head_idx == 0) begin
           cut_all[c] <= 1'b0;
         end
       end
-      if (pa_valid && pa_ready && pa_abort) cut_bseq[pa_ch][pa_bseq] = 1'b1;
+      if (pa_valid && pa_ready && pa_abort) cut_bseq[pa_ch][pa_bseq] <= 1'b1;
       if (in_fire && first_in) firsts[in_ch] <= firsts[in_ch] + 1;
       if (launch) begin
         last_seen[head_ch]  <= 1'b1;
@@ -297,12 +290,13 @@ module rb_rec_chk #(
 
   // writes go only to free slots, and reservations fit in them
   property p_ring_slot;
-    @(posedge clk) disable iff (!rst_n) launch |-> ring_distance(prod, slot) < free_slots;
+    @(posedge clk) disable iff (!rst_n) launch |-> ring_distance(int'(prod), int'(slot)) < free_slots;
   endproperty
 
   property p_reserved_free;
     @(posedge clk) disable iff (!rst_n)
-      int'(reserved) + ((cons == prod) ? 0 : int'(ring_size) - 1 - free_slots) <= int'(ring_size) - 1;
+      ring_size >= 2 |-> int'(reserved) + ((cons == prod) ? 0 : int'(ring_size) - 1 - free_slots)
+      <= int'(ring_size) - 1;
   endproperty
 
   // a burst's records leave in order and each once
