@@ -488,6 +488,8 @@ FILL_MAX = 15
 POS_MAX = 8191
 MOMENT_PAIRS = 127
 REPORT_POSITIONS = (31, 127)
+HEADER_PAIRS = 31
+STREAK_MAX = 9
 
 
 def sat(value, width):
@@ -507,9 +509,9 @@ class CarrierChannel:
         self.freq = 0
         self.lock_a = 0
         self.lock_b = 0
-        self.m2 = 0
-        self.m4 = 0
-        self.count = 0
+        self.streak = 0
+        self.streak_tseq = 0
+        self.moments = [[0, 0, 0], [0, 0, 0]]
         self.mailbox = None
         self.store = None
 
@@ -536,6 +538,15 @@ class CarrierChannel:
                 self.mailbox = None
                 if not stale and gap == 0 and filled >= DELAY:
                     self.start(regs, seed)
+        # streak of one tseq
+        if filled < DELAY:
+            self.streak = 0
+        else:
+            tseq = self.line[(n - DELAY) % LINE_PAIRS][0]
+            same = self.streak != 0 and tseq == self.streak_tseq
+            self.streak = min(self.streak + 1, STREAK_MAX) if same else 1
+            self.streak_tseq = tseq
+
         if not self.active or filled < DELAY:
             return None
         return self.process(tables, regs, self.line[(n - DELAY) % LINE_PAIRS])
@@ -553,7 +564,7 @@ class CarrierChannel:
         self.theta = seed["phase"] << 16
         self.freq = clamp(signed(seed["freq"], 16), -limit, limit) << 16
         self.lock_a = self.lock_b = 0
-        self.m2 = self.m4 = self.count = 0
+        self.moments = [[0, 0, 0], [0, 0, 0]]
 
     def process(self, tables, regs, pair):
         self.pos = min(self.pos + 1, POS_MAX)
@@ -583,16 +594,21 @@ class CarrierChannel:
         lock = int(self.lock_a >= 0 and (self.lock_a << 16) >= regs.lock_thr * self.lock_b)
 
         # moments
-        if seeded and self.pos <= MOMENT_PAIRS:
-            power = i * i + q * q
-            self.m2 += power
-            self.m4 += (power >> 4) ** 2
-            self.count += 1
+        # moments, header set and record set
+        clean = seeded and self.streak == STREAK_MAX
+        power = i * i + q * q
+        for index, taken in enumerate((seeded and self.pos <= HEADER_PAIRS,
+                                       clean and self.pos <= MOMENT_PAIRS)):
+            if taken:
+                self.moments[index][0] += power
+                self.moments[index][1] += (power >> 4) ** 2
+                self.moments[index][2] += 1
         report = self.pos in REPORT_POSITIONS
+        m2, m4, count = self.moments[0 if self.pos == HEADER_PAIRS else 1]
         time, freq, bseq = self.store if self.pos == 31 else (0, 0, 0)
         return {"pos": self.pos, "soft": sat(i_rot, 12), "lock": lock,
-                "m2": self.m2 if report else 0, "m4": self.m4 if report else 0,
-                "count": self.count if report else 0, "time": time, "freq": signed(freq, 16),
+                "m2": m2 if report else 0, "m4": m4 if report else 0,
+                "count": count if report else 0, "time": time, "freq": signed(freq, 16),
                 "bseq": bseq}
 
 
