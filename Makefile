@@ -45,7 +45,7 @@ SIM_CASES ?= one_burst_r12
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
 # simulator.
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
-	lane_reset
+	lane_reset lane_lock
 LANE_SIM_CASES ?= $(LANE_CASES)
 KNOWN_FAIL ?= lane_reenable back_to_back noiseless_rates silence latency_1msym ring_hold \
 	lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reset
@@ -309,7 +309,7 @@ formal:
 MUTANT_UNITS ?= all
 MUTANT_JOBS ?= 2
 # Survivors that still wait for a new test, each in the README's known issues.
-MUTANT_KNOWN ?= 4,5,8,11,13,15,16
+MUTANT_KNOWN ?= 4,5,8,13,15,16
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) --build-jobs $(JOBS) \

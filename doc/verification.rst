@@ -591,6 +591,10 @@ mismatch in one stage does not hide the next.
        and statistics events as one stream, and burst information, without clocks
 
 Streams are compared in order within each channel. Items in flight at a reset are not expected.
+The monitors write every valid item from the first clock of the run's first reset on, during a
+reset too, and an unknown valid is written as an item. An item that the model does not predict,
+at any boundary and at any time, is therefore a mismatch, including a stale item in the clocks
+right after a reset and any item while the reset is asserted.
 The section gives no latency for the carrier and header units, so their clocks are not compared,
 and the outputs of an item presented within 64 clocks before a reset may be missing. The lane's
 ports do not show the carrier's K, so the header model takes K from the carrier model at the same
@@ -648,6 +652,10 @@ and ``make <case>.lane-sim`` run one case and fail on a mismatch.
        before it has drained
    * - ``lane_reset``
      - the lane reset in mid-burst on three channels, then the whole case again
+   * - ``lane_lock``
+     - a noiseless burst with ``LOCK_THR`` at 0xFFFF, then 1,000 symbols of exact-zero input. The
+       lock averages decay to a = b = 63, where a·2^16 exceeds ``LOCK_THR``·b by only 63, so a
+       lock product that is off by less than 2^15 shows in the lock bit
 
 Unit testbenches
 ----------------

@@ -17,6 +17,7 @@ module rb_lane_car_mon (
 
   int     cr_fd;
   longint clock;
+  bit     started;
 
   initial begin
     string dir;
@@ -28,9 +29,14 @@ module rb_lane_car_mon (
 
   always @(posedge clk) clock <= clock + 1;
 
+  // Log every valid from the first clock of the first reset on, during a reset included,
+  // because no boundary may carry an item the model does not predict. An X valid is logged too
+  // and fails the comparison.
+  always @(posedge clk) if (!rst_n) started <= 1'b1;
+
   // carrier symbols to the header unit
   always @(posedge clk) begin
-    if (rst_n && cr_valid_o) begin
+    if (started && (cr_valid_o) !== 1'b0) begin
       $fwrite(cr_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", clock, cr_ch_o, cr_epoch_o,
               cr_pos_o, $signed(cr_soft_o), cr_lock_o, cr_m2_o, cr_m4_o, cr_time_o,
               $signed(cr_freq_o), cr_bseq_o);

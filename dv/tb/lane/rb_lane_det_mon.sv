@@ -28,6 +28,7 @@ module rb_lane_det_mon (
   int     cs_fd;
   int     st_fd;
   longint clock;
+  bit     started;
 
   initial begin
     string dir;
@@ -41,16 +42,21 @@ module rb_lane_det_mon (
 
   always @(posedge clk) clock <= clock + 1;
 
+  // Log every valid from the first clock of the first reset on, during a reset included,
+  // because no boundary may carry an item the model does not predict. An X valid is logged too
+  // and fails the comparison.
+  always @(posedge clk) if (!rst_n) started <= 1'b1;
+
   // detector re-arms from the header unit
   always @(posedge clk) begin
-    if (rst_n && sp_arm_valid_i) begin
+    if (started && (sp_arm_valid_i) !== 1'b0) begin
       $fwrite(arm_fd, "%0d %0d %0d %0d\n", clock, sp_arm_ch_i, sp_arm_abort_i, sp_arm_len_i);
     end
   end
 
   // carrier seeds and burst detections
   always @(posedge clk) begin
-    if (rst_n && dt_cs_valid_o) begin
+    if (started && (dt_cs_valid_o) !== 1'b0) begin
       $fwrite(cs_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", clock, dt_cs_ch_o,
               dt_cs_epoch_o, dt_cs_hdr_sym_o, dt_cs_half_o, dt_cs_tseq_o, $signed(dt_cs_freq_o),
               dt_cs_phase_o, dt_cs_m2_o, dt_cs_m4_o, dt_cs_time_o, dt_cs_bseq_o);
@@ -59,7 +65,7 @@ module rb_lane_det_mon (
 
   // detector statistics events
   always @(posedge clk) begin
-    if (rst_n && dt_st_valid_o) begin
+    if (started && (dt_st_valid_o) !== 1'b0) begin
       $fwrite(st_fd, "%0d %0d %0d %0d\n", clock, dt_st_ch_o, dt_st_id_o, dt_st_inc_o);
     end
   end

@@ -46,6 +46,7 @@ module rb_lane_hdr_mon (
   int     bi_fd;
   int     st_fd;
   longint clock;
+  bit     started;
 
   initial begin
     string dir;
@@ -62,33 +63,38 @@ module rb_lane_hdr_mon (
 
   always @(posedge clk) clock <= clock + 1;
 
+  // Log every valid from the first clock of the first reset on, during a reset included,
+  // because no boundary may carry an item the model does not predict. An X valid is logged too
+  // and fails the comparison.
+  always @(posedge clk) if (!rst_n) started <= 1'b1;
+
   // soft words written to the buffer
   always @(posedge clk) begin
-    if (rst_n && sp_wr_valid_o) begin
+    if (started && (sp_wr_valid_o) !== 1'b0) begin
       $fwrite(wr_fd, "%0d %0d %0d %08h\n", clock, sp_wr_ch_o, sp_wr_addr_o, sp_wr_data_o);
     end
   end
 
   // descriptors, tickets, aborts and free pointers
   always @(posedge clk) begin
-    if (rst_n && sp_bd_valid_o) begin
+    if (started && (sp_bd_valid_o) !== 1'b0) begin
       $fwrite(buf_fd, "%0d bd %0d %0d %0d %0d\n", clock, sp_bd_ch_o, sp_bd_tag_o, sp_bd_start_o,
               sp_bd_count_o);
     end
-    if (rst_n && sp_tk_valid_o) begin
+    if (started && (sp_tk_valid_o) !== 1'b0) begin
       $fwrite(buf_fd, "%0d tk %0d %0d %0d\n", clock, sp_tk_ch_o, sp_tk_tag_o, sp_tk_final_o);
     end
-    if (rst_n && sp_ab_valid_o) begin
+    if (started && (sp_ab_valid_o) !== 1'b0) begin
       $fwrite(buf_fd, "%0d ab %0d %0d %0d\n", clock, sp_ab_ch_o, sp_ab_tag_o, sp_ab_resume_o);
     end
-    if (rst_n && dc_free_valid_i) begin
+    if (started && (dc_free_valid_i) !== 1'b0) begin
       $fwrite(buf_fd, "%0d free %0d %0d\n", clock, dc_free_ch_i, dc_free_ptr_i);
     end
   end
 
   // header results and burst information
   always @(posedge clk) begin
-    if (rst_n && sp_bi_valid_o) begin
+    if (started && (sp_bi_valid_o) !== 1'b0) begin
       $fwrite(bi_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", clock, sp_bi_ch_o,
               sp_bi_tag_o, sp_bi_time_o, $signed(sp_bi_freq_o), $signed(sp_bi_snr_o), sp_bi_lock_o,
               sp_bi_spare_o, sp_bi_rate_o, sp_bi_count_o, sp_bi_bseq_o);
@@ -97,11 +103,11 @@ module rb_lane_hdr_mon (
 
   // statistics events and interrupt causes
   always @(posedge clk) begin
-    if (rst_n && sp_st_valid_o) begin
+    if (started && (sp_st_valid_o) !== 1'b0) begin
       $fwrite(st_fd, "%0d st %0d %0d %0d\n", clock, sp_st_ch_o, sp_st_id_o, sp_st_inc_o);
     end
-    if (rst_n && sp_hdr_err_o) $fwrite(st_fd, "%0d hdr_err\n", clock);
-    if (rst_n && sp_overflow_o) $fwrite(st_fd, "%0d overflow\n", clock);
+    if (started && (sp_hdr_err_o) !== 1'b0) $fwrite(st_fd, "%0d hdr_err\n", clock);
+    if (started && (sp_overflow_o) !== 1'b0) $fwrite(st_fd, "%0d overflow\n", clock);
   end
 
   final begin

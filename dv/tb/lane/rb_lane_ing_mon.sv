@@ -17,6 +17,7 @@ module rb_lane_ing_mon (
   int     port_fd;
   int     ig_fd;
   longint clock;
+  bit     started;
 
   initial begin
     string dir;
@@ -29,9 +30,14 @@ module rb_lane_ing_mon (
 
   always @(posedge clk) clock <= clock + 1;
 
+  // Log every valid from the first clock of the first reset on, during a reset included,
+  // because no boundary may carry an item the model does not predict. An X valid is logged too
+  // and fails the comparison.
+  always @(posedge clk) if (!rst_n) started <= 1'b1;
+
   // accepted samples and lane errors
   always @(posedge clk) begin
-    if (rst_n && s_axis_tvalid && s_axis_tready) begin
+    if (started && (s_axis_tvalid && s_axis_tready) !== 1'b0) begin
       int value_i;
       int value_q;
 
@@ -41,12 +47,12 @@ module rb_lane_ing_mon (
       value_q = int'(s_axis_tdata[27:16]) - (s_axis_tdata[27] ? 4096 : 0);
       $fwrite(port_fd, "%0d %0d %0d %0d\n", clock, s_axis_tuser[5:0], value_i, value_q);
     end
-    if (rst_n && ig_lane_err_o) $fwrite(port_fd, "%0d lane_err\n", clock);
+    if (started && (ig_lane_err_o) !== 1'b0) $fwrite(port_fd, "%0d lane_err\n", clock);
   end
 
   // ingest to timing
   always @(posedge clk) begin
-    if (rst_n && ig_valid_o) begin
+    if (started && (ig_valid_o) !== 1'b0) begin
       $fwrite(ig_fd, "%0d %0d %0d %0d %0d\n", clock, ig_ch_o, ig_epoch_o, $signed(ig_i_o),
               $signed(ig_q_o));
     end

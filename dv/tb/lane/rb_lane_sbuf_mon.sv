@@ -16,6 +16,7 @@ module rb_lane_sbuf_mon (
 
   int     rd_fd;
   longint clock;
+  bit     started;
 
   initial begin
     string dir;
@@ -27,13 +28,18 @@ module rb_lane_sbuf_mon (
 
   always @(posedge clk) clock <= clock + 1;
 
+  // Log every valid from the first clock of the first reset on, during a reset included,
+  // because no boundary may carry an item the model does not predict. An X valid is logged too
+  // and fails the comparison.
+  always @(posedge clk) if (!rst_n) started <= 1'b1;
+
   // granted reads, returned data and released tickets
   always @(posedge clk) begin
-    if (rst_n && sb_rd_gnt_o) begin
+    if (started && (sb_rd_gnt_o) !== 1'b0) begin
       $fwrite(rd_fd, "%0d gnt %0d %0d\n", clock, dc_rd_ch_i, dc_rd_addr_i);
     end
-    if (rst_n && sb_rd_valid_o) $fwrite(rd_fd, "%0d data %08h\n", clock, sb_rd_data_o);
-    if (rst_n && sb_tk_valid_o) begin
+    if (started && (sb_rd_valid_o) !== 1'b0) $fwrite(rd_fd, "%0d data %08h\n", clock, sb_rd_data_o);
+    if (started && (sb_tk_valid_o) !== 1'b0) begin
       $fwrite(rd_fd, "%0d tk %0d %0d %0d\n", clock, sb_tk_ch_o, sb_tk_tag_o, sb_tk_final_o);
     end
   end

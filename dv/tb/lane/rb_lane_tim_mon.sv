@@ -19,6 +19,7 @@ module rb_lane_tim_mon (
   int     tm_fd;
   int     seed_fd;
   longint clock;
+  bit     started;
 
   initial begin
     string dir;
@@ -31,9 +32,14 @@ module rb_lane_tim_mon (
 
   always @(posedge clk) clock <= clock + 1;
 
+  // Log every valid from the first clock of the first reset on, during a reset included,
+  // because no boundary may carry an item the model does not predict. An X valid is logged too
+  // and fails the comparison.
+  always @(posedge clk) if (!rst_n) started <= 1'b1;
+
   // timing to detector and carrier
   always @(posedge clk) begin
-    if (rst_n && tm_valid_o) begin
+    if (started && (tm_valid_o) !== 1'b0) begin
       $fwrite(tm_fd, "%0d %0d %0d %0d %0d %0d %0d %0d\n", clock, tm_ch_o, tm_epoch_o, tm_phase_o,
               tm_sym_o, tm_tseq_o, $signed(tm_i_o), $signed(tm_q_o));
     end
@@ -41,7 +47,7 @@ module rb_lane_tim_mon (
 
   // timing seeds taken in
   always @(posedge clk) begin
-    if (rst_n && dt_tseed_valid_i) begin
+    if (started && (dt_tseed_valid_i) !== 1'b0) begin
       $fwrite(seed_fd, "%0d %0d %0d %0d\n", clock, dt_tseed_ch_i, dt_tseed_half_i, dt_tseed_frac_i);
     end
   end
