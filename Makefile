@@ -47,8 +47,7 @@ SIM_CASES ?= one_burst_r12
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
 	lane_reset lane_lock
 LANE_SIM_CASES ?= $(LANE_CASES)
-KNOWN_FAIL ?= lane_reenable back_to_back noiseless_rates silence latency_1msym ring_hold \
-	lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reset
+KNOWN_FAIL ?= back_to_back noiseless_rates silence latency_1msym ring_hold
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
 # at full load.
