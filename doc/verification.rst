@@ -964,3 +964,13 @@ internal state of both copies agrees, which makes the proof inductive.
    no start in those clocks. The design's unreset registers are taken equal to the mutant's after
    that step, which is one of their power-up values. The decoded bits are compared while the
    result is held.
+
+``rb_mut_ing_eq`` (mutant 1)
+   The ingest unit whole, with its context RAM. The fault changes one combinational compare, so
+   this proof matches the two copies signal by signal instead of through a miter: Yosys pairs every
+   signal of the design with the mutant's signal of the same name, proves each pair equal from its
+   paired inputs, and closes the registers by induction, with the asynchronous resets turned into
+   synchronous logic first so that reset values take part. The run fails if any pair stays
+   unproven. The solver then gets the merged design, which has nothing left to prove, because its
+   SMT back end does not read equivalence cells. A copy with mutant 2 applied instead leaves 32
+   pairs unproven and fails.
