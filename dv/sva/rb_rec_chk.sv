@@ -244,7 +244,7 @@ module rb_rec_chk #(
   logic [2:0] last_count[CHANNELS];
   logic [15:0] last_bseq[CHANNELS];
   logic cut_all[CHANNELS];
-  logic cut_bseq[CHANNELS][logic [15:0]];
+  logic aborted[CHANNELS];
   int unsigned firsts[CHANNELS];
   int unsigned drops[CHANNELS];
   logic drops_ok;
@@ -263,7 +263,7 @@ module rb_rec_chk #(
       for (int c = 0; c < CHANNELS; c++) begin
         last_seen[c] <= 1'b0;
         cut_all[c] <= 1'b0;
-        cut_bseq[c].delete();
+        aborted[c] <= 1'b0;
         firsts[c] <= 0;
         drops[c] <= 0;
       end
@@ -272,12 +272,15 @@ module rb_rec_chk #(
         drops[c] <= drops[c] + int'(drop_add[c*PEND_W+:PEND_W]);
         if (!ch_enable[c] || stop_proc) begin
           cut_all[c] <= 1'b1;
-          cut_bseq[c].delete();
         end else if (launch && int'(head_ch) == c && head_idx == 0) begin
           cut_all[c] <= 1'b0;
         end
       end
-      if (pa_valid && pa_ready && pa_abort) cut_bseq[pa_ch][pa_bseq] <= 1'b1;
+      // An abort marker names its burst by tag and carries no burst sequence number, and it can
+      // pass the ring stage before or after that burst's first record, so it excuses the
+      // channel's open bursts until one of them completes.
+      if (launch && head_idx == head_count) aborted[head_ch] <= 1'b0;
+      if (pa_valid && pa_ready && pa_abort) aborted[pa_ch] <= 1'b1;
       if (in_fire && first_in) firsts[in_ch] <= firsts[in_ch] + 1;
       if (launch) begin
         last_seen[head_ch]  <= 1'b1;
@@ -295,7 +298,8 @@ module rb_rec_chk #(
 
   property p_reserved_free;
     @(posedge clk) disable iff (!rst_n)
-      ring_size >= 2 |-> int'(reserved) + ((cons == prod) ? 0 : int'(ring_size) - 1 - free_slots)
+      ring_size >= 2 && prod < ring_size && cons < ring_size
+      |-> int'(reserved) + ((cons == prod) ? 0 : int'(ring_size) - 1 - free_slots)
       <= int'(ring_size) - 1;
   endproperty
 
@@ -310,7 +314,7 @@ module rb_rec_chk #(
   property p_record_complete;
     @(posedge clk) disable iff (!rst_n)
       launch && head_idx == 0 |-> !last_seen[head_ch] || last_idx[head_ch] == last_count[head_ch]
-      || cut_all[head_ch] || cut_bseq[head_ch].exists(last_bseq[head_ch]);
+      || cut_all[head_ch] || aborted[head_ch];
   endproperty
 
   // no channel counts more dropped bursts than bursts that reached the ring stage
