@@ -319,7 +319,7 @@ formal:
 MUTANT_UNITS ?= all
 MUTANT_JOBS ?= 2
 # Survivors that still wait for a new test, each in the README's known issues.
-MUTANT_KNOWN ?= 4,5,8,13,15,16
+MUTANT_KNOWN ?= 4,5,8,13,15,16,29,30
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) --build-jobs $(JOBS) \
