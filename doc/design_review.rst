@@ -129,7 +129,7 @@ README's known issues.
      - high
      - A low-pass filter ahead of the interpolator in the timing unit, with its band chosen from
        the channel's symbol rate.
-     - ``perf-mer-1m``: the message error rate at 1 Msym/s reaches 1% at 4.01 dB Eb/N0, 0.51 dB
+     - ``perf-mer-1m``: the message error rate at 1 Msym/s reaches 1% at 4.00 dB Eb/N0, 0.50 dB
        above the floating-point point at 4 Msym/s, where several dB would be lost without the
        filter.
    * - 13
@@ -143,3 +143,33 @@ README's known issues.
      - ``ring_stop_restart`` and ``axi_error_restart``: the ring is restarted while bursts are
        half written, and a record of such a burst after the restart is an error. The memory model
        flags any write into a slot holding an unread record.
+   * - 14
+     - The SNR estimate takes the UW moments from matched-filter outputs sampled before the timing
+       seed moves the sampling phase. A noiseless burst reads 7 to 34 dB and a burst at Es/N0
+       10 dB reads 6 to 10 dB, and the soft-value scale follows the same wrong estimate.
+     - medium
+     - Moments only from symbols taken after the move: the record's field over the seeded header
+       symbols and the first 96 payload symbols, leaving out those whose filter window spans the
+       move, and the soft scale over the seeded header symbols (interface specification,
+       Receiver parameters, SNR estimate).
+     - ``perf-snr`` (field against the floating-point estimate at 4 to 16 dB, noiseless bursts at
+       20 dB), the lane cases (carrier moments and burst information bit by bit), ``perf-mer``
+       and ``perf-mer-1m`` rerun. ``back_to_back`` still reads 19.57 dB on one noiseless burst
+       (README known issues).
+   * - 15
+     - The timing loop's integrator is left near its clamp by the pull-in on the UW. A run of
+       equal symbols gives the loop no error, so the sampling phase drifts by up to half a symbol
+       over a long payload and a noiseless burst gets channel bit errors.
+     - high
+     - The integrator restarts from 0 at the first on-time output after a timing seed's move
+       (interface specification, Receiver parameters, Timing loop).
+     - ``pm_wrap_r12`` and ``noiseless_rates`` (``BIT_ERRORS`` 0 at 1 to 4 Msym/s and at every
+       anti-alias band edge, ±1% carrier and ±100 ppm clock offsets), ``perf-jitter`` rerun.
+   * - 16
+     - A window that holds the end of a payload followed by input samples of exactly zero keeps a
+       high ratio of abs(D) to its power and declares a burst on silence.
+     - medium
+     - A floor, ``DET_FLOOR``, on the power of each of the four segments of the window
+       (interface specification, Receiver parameters, Detection).
+     - ``silence`` (``DETECTED`` equal to the bursts sent, two channels silent throughout),
+       ``latency_1msym`` and ``ring_hold``, ``perf-detect`` and ``perf-false`` rerun.
