@@ -334,7 +334,6 @@ bind rb_rec rb_rec_chk u_rec_chk (
     .ch_enable    (rg_ch_enable_i),
     .pa_abort     (pa_abort_i),
     .pa_ch        (pa_ch_i),
-    .pa_bseq      (pa_bseq_i),
     .first_in     (u_adm.is_first && u_adm.ch_on),
     .in_ch        (u_adm.in_ch_q),
     .head_ch      (q_ch),

@@ -48,7 +48,6 @@ module rb_rec_chk #(
     input logic [       CHANNELS-1:0] ch_enable,
     input logic                       pa_abort,
     input logic [                5:0] pa_ch,
-    input logic [               15:0] pa_bseq,
     input logic                       first_in,
     input logic [                5:0] in_ch,
     input logic [                5:0] head_ch,
