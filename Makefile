@@ -87,7 +87,7 @@ TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim) \
 	$(LANE_CASES:%=%.lane-verilator) $(LANE_SIM_CASES:%=%.lane-sim)
 
-.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab coverage formal mutants \
+.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab coverage formal formal-runs mutants \
 	mutant-proofs tool-versions tools-present clean FORCE
 
 all: lint test elab
@@ -287,33 +287,52 @@ coverage:
 	$(PYTHON) scripts/coverage.py --data $(RESULTS) --tests "$(COV_TESTS)" \
 	  --exclusions $(COV_EXCLUSIONS) --out $(COV_BUILD) --known-covers "$(COVER_KNOWN)"
 
-# Prove the decoder scheduler at four channels, then reach its cover points. sby exits
-# non-zero on a failed or undecided proof.
+# Prove the decoder scheduler and the records unit at small sizes, and reach their cover points.
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= 4
 
-# Each proof runs as one sby task. Only a PASS counts: a failed, undecided or crashed task fails the
-# target. The task's mode and any bounded depth are printed with its result.
+# Each proof runs as one sby task, FORMAL_JOBS at a time. Only a PASS counts: a failed,
+# undecided or crashed task, or one past FORMAL_TIMEOUT, fails the target. The task's mode and
+# any bounded depth are printed with its result and time.
 FORMAL_TASKS ?= rb_dec_sched:prove rb_dec_sched:bound rb_dec_sched:cover rb_rec:bmc rb_rec:cover
+FORMAL_NAMES := $(subst :,-,$(FORMAL_TASKS))
 
 formal:
+	@rm -rf $(FORMAL_BUILD)/*.result
 	@mkdir -p $(FORMAL_BUILD)
+	@echo "formal: $(words $(FORMAL_NAMES)) tasks, $(FORMAL_JOBS) at a time"
+	-@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-runs
+	@echo "formal: summary"
 	@status=0; \
-	for item in $(FORMAL_TASKS); do \
-	  proof=$${item%%:*}; task=$${item##*:}; \
-	  mode=$$(sed -n "s/^$$task: mode //p" formal/$$proof.sby); \
-	  depth=$$(sed -n "s/^$$task: depth //p" formal/$$proof.sby); \
-	  echo "formal: $$proof $$task ($$mode$${depth:+, depth $$depth})"; \
-	  log=$(abspath $(FORMAL_BUILD))/$$proof-$$task.log; \
-	  ( cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$$proof-$$task \
-	    $$proof.sby $$task ) > $$log 2>&1; \
-	  if grep -q "DONE (PASS, rc=0)" $$log; then \
-	    echo "PASS $$proof $$task, $$(grep -o 'Elapsed clock time.*' $$log | tail -n 1)"; \
+	for name in $(FORMAL_NAMES); do \
+	  if [ -f $(FORMAL_BUILD)/$$name.result ]; then \
+	    echo "  $$(cat $(FORMAL_BUILD)/$$name.result)"; \
 	  else \
-	    echo "FAIL $$proof $$task"; grep -v "Treating undriven" $$log | tail -n 15; status=1; \
+	    echo "  FAIL $$name (no result)"; \
 	  fi; \
+	  grep -q '^PASS' $(FORMAL_BUILD)/$$name.result 2>/dev/null || status=1; \
 	done; \
 	exit $$status
+
+formal-runs: $(FORMAL_NAMES:%=$(FORMAL_BUILD)/%.result)
+
+$(FORMAL_BUILD)/%.result: FORCE
+	@proof=$(firstword $(subst -, ,$*)); task=$(lastword $(subst -, ,$*)); \
+	mode=$$(sed -n "s/^$$task: mode //p" formal/$$proof.sby); \
+	depth=$$(sed -n "s/^$$task: depth //p" formal/$$proof.sby); \
+	desc="$$proof $$task ($$mode$${depth:+, depth $$depth})"; \
+	echo "formal: start $$desc"; \
+	log=$(abspath $(FORMAL_BUILD))/$*.log; start=$$(date +%s); \
+	( cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$* \
+	  $$proof.sby $$task ) > $$log 2>&1; \
+	secs=$$(( $$(date +%s) - start )); \
+	if grep -q "DONE (PASS, rc=0)" $$log; then \
+	  echo "PASS $$desc, $$secs s" > $@; \
+	else \
+	  echo "FAIL $$desc, $$secs s" > $@; grep -v "Treating undriven" $$log | tail -n 15; \
+	fi; \
+	cat $@
 
 # Apply each deliberate test bug of the mutant table to a copy and run its test there, or prove
 # the copy equal to the design. A build error, a crash or a time-out is no kill and fails the run.
