@@ -866,14 +866,14 @@ sources are written to ``build/coverage/annotated``.
 Formal proofs
 -------------
 
-``make formal`` runs every proof of ``formal/`` with SymbiYosys, one task at a time, and prints
-each task's mode, its depth where it has one, and its result. A task passes only when SymbiYosys
-reports PASS. A failed task, an undecided proof, a crash or a task that runs past
-``FORMAL_TIMEOUT`` (900 s) fails the target. The proofs read the RTL of the scheduler and of the
-records unit unchanged. The harnesses state each property as an immediate assertion, because the
-proof front end takes no temporal operators. The checkers ``rb_dec_chk`` and ``rb_rec_chk`` carry
-the properties as concurrent assertions, so every top-level test checks them at full size, with
-the exceptions given below.
+``make formal`` runs every task of ``formal/`` with SymbiYosys, ``FORMAL_JOBS`` (4) at a time,
+prints each task's mode, its depth where it has one, its result and its run time as it ends, and
+a summary of all tasks at the end. A task passes only when SymbiYosys reports PASS. A failed task,
+an undecided proof, a crash or a task that runs past ``FORMAL_TIMEOUT`` (900 s) fails the target.
+The proofs read the RTL of the scheduler and of the records unit unchanged. The harnesses state
+each property as an immediate assertion, because the proof front end takes no temporal operators.
+The checkers ``rb_dec_chk`` and ``rb_rec_chk`` carry the properties as concurrent assertions, so
+every top-level test checks them at full size, with the exceptions given below.
 
 .. list-table::
    :header-rows: 1
@@ -892,10 +892,10 @@ the exceptions given below.
        pending counts, busy flags and queue contents match the reference; no ticket or
        descriptor is lost
    * - ``rb_dec_sched`` ``bound``
-     - as ``prove``, with each lane posting at most one event every 4 clocks and neither ready
-       input low for two clocks running
-     - bounded model check from reset, depth 29 (ABC ``bmc3``)
-     - a channel with a chunk or marker due is served within 24 clocks
+     - as ``prove``, with each lane posting at most one event every 4 clocks, each channel at
+       most one descriptor every 16 clocks, and neither ready input low for two clocks running
+     - bounded model check from reset, depth 39 (ABC ``bmc3``)
+     - a ready chunk is issued within 32 clocks, for waits that start in the first 5 clocks
    * - ``rb_dec_sched`` ``cover``
      - as ``prove``
      - cover, depth 16
@@ -914,9 +914,18 @@ the exceptions given below.
 
 The ``bound`` task takes the assertions of the ``prove`` task as assumptions. That is sound
 because ``prove`` shows them in every reachable state, and ``bound`` only narrows the inputs. It
-then checks the wait bound alone. Because the check is bounded, it only covers waits that start
-in the first few clocks after reset. The bound applies to the harness's 4-clock lane spacing and
-1-clock ready gaps. At full size, simulation checks ``a_bounded``, counted in issue opportunities.
+then checks the wait bound alone: a channel whose oldest live burst has a chunk with a ticket not
+yet used is issued that chunk within 32 clocks, unless the burst is aborted first. Because the
+check is bounded, it covers only waits that start in the first 5 clocks after reset, when the
+queues hold few tickets. It does not show the bound for waits that start behind full queues.
+
+The spacing of descriptors per channel is needed. Without it, the lanes can open a burst for the
+other channels at the lane rate, and a disable or a start can abort it at once. Markers leave
+ahead of every ticket, lowest channel first, and burst-end tickets leave ahead of fill tickets, so
+the markers and burst-end tickets of the other channels hold off a chunk or a marker for as long
+as they keep coming. With the lane spacing alone, a marker of channel 3 waits 24 clocks in a run
+found 30 clocks after reset. In the design two descriptors of one channel are at least a unique
+word and a header apart (96 symbols), so the spacing stands for that limit.
 
 The records harness drives the units with a parity-side source and an AXI4 subordinate. The
 source sends, per channel, bursts of 1 to 4 records in index order, or an abort after the first
@@ -946,8 +955,8 @@ In simulation, ``rb_rec_chk`` checks the first three items as ``a_ring_slot``,
 ``a_reserved_free``, ``a_record_order`` and ``a_record_complete``. It checks the drop count only
 as a total (``a_drop_once``): no channel counts more dropped bursts than bursts that reached the
 ring stage. ``rb_dec_chk`` holds its own reference of the scheduler with the ordering properties,
-and ``a_bounded`` bounds the wait in issue opportunities, not in clocks, because the lanes of the
-full design are not spaced as in the harness.
+and ``a_bounded`` bounds the wait of a chunk or marker in issue opportunities, not in clocks,
+because the lanes and the datapath of the full design are not spaced as in the harness.
 
 Cover points
 ------------

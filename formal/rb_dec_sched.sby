@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: depth 3
 bound: mode bmc
-bound: depth 29
+bound: depth 39
 cover: mode cover
 cover: depth 16
 

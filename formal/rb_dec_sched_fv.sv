@@ -3,7 +3,7 @@ module rb_dec_sched_fv #(
     parameter DEPTH = 16,
     // tickets a lane leaves waiting per channel, standing for the soft-buffer capacity
     parameter QCAP  = 4,
-    parameter BOUND = 24
+    parameter BOUND = 32
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -226,7 +226,7 @@ module rb_dec_sched_fv #(
   wire              is_marker = sc_issue && sc_marker;
   reg               held_any                          [0:NCH-1];
   reg  [PEND_W-1:0] credits                           [0:NCH-1];
-  reg               due                               [0:NCH-1];
+  reg               chunk_due                         [0:NCH-1];
   reg  [       5:0] work;
   reg  [       3:0] markers_due;
   always @(*) begin
@@ -240,8 +240,8 @@ module rb_dec_sched_fv #(
           credits[c] = credits[c] + ref_arrived_q[c][j] - ref_issued_q[c][j];
         end
       end
-      due[c] = ref_valid_q[c][0] &&
-               (ref_abort_q[c][0] || (ref_arrived_q[c][0] > ref_issued_q[c][0]));
+      chunk_due[c] = ref_valid_q[c][0] && !ref_abort_q[c][0] &&
+                     (ref_arrived_q[c][0] > ref_issued_q[c][0]);
       for (j = 0; j < 2; j = j + 1) begin
         if (ref_valid_q[c][j] && ref_abort_q[c][j]) begin
           work = work + 1'b1;
@@ -596,12 +596,14 @@ module rb_dec_sched_fv #(
   end
 
 `ifdef LIVENESS
-  // due work per channel, and lane activity
+  // ready chunks per channel, and lane activity
   wire [NCH-1:0] due_vec;
+  wire [NCH-1:0] burst_vec;
   genvar gd;
   generate
     for (gd = 0; gd < NCH; gd = gd + 1) begin : g_due
-      assign due_vec[gd] = due[gd];
+      assign due_vec[gd]   = chunk_due[gd];
+      assign burst_vec[gd] = ev_bd[gd];
     end
   endgenerate
 
@@ -616,6 +618,7 @@ module rb_dec_sched_fv #(
       .issue       (sc_issue),
       .issue_ch    (sc_ch),
       .lane_event  (bd_valid | tk_valid | ab_valid),
+      .burst_event (burst_vec),
       .chunk_ready (chunk_ready),
       .marker_ready(marker_ready)
   );
