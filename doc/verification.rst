@@ -901,13 +901,17 @@ every top-level test checks them at full size, with the exceptions given below.
      - cover, depth 16
      - final chunk after earlier ones, both kinds of marker, a discarded ticket, a chunk issued
        from the burst-end queue
-   * - ``rb_rec`` ``bmc``
+   * - ``rb_rec`` ``ring``
      - admission, record queue and AXI4 manager at 2 channels, ring of 4 to 8 slots, bursts of
        1 to 4 records, at most 4 writes outstanding
+     - k-induction, depth 4 (Yices)
+     - the ring properties below (free slots and reservations), with their supporting invariants
+   * - ``rb_rec`` ``bmc``
+     - as ``ring``
      - bounded model check from reset, depth 10 (ABC ``bmc3``)
-     - see below
+     - all properties below
    * - ``rb_rec`` ``cover``
-     - as ``bmc``
+     - as ``ring``
      - cover, depth 14
      - a complete burst published, an error response with writes outstanding, a refused burst, a
        stop that cuts an admitted burst, a write launched while an earlier one is unanswered
@@ -921,10 +925,10 @@ queues hold few tickets. It does not show the bound for waits that start behind 
 
 The spacing of descriptors per channel is needed. Without it, the lanes can open a burst for the
 other channels at the lane rate, and a disable or a start can abort it at once. Markers leave
-ahead of every ticket, lowest channel first, and burst-end tickets leave ahead of fill tickets, so
-the markers and burst-end tickets of the other channels hold off a chunk or a marker for as long
-as they keep coming. With the lane spacing alone, a marker of channel 3 waits 24 clocks in a run
-found 30 clocks after reset. In the design two descriptors of one channel are at least a unique
+ahead of every ticket, lowest channel first, and burst-end tickets leave ahead of fill tickets.
+By that order alone, the markers and burst-end tickets of the other channels can hold off a chunk
+or a marker for as long as they keep coming. The check without the spacing found a run in which a
+marker of channel 3 waits 24 clocks, 30 clocks after reset. In the design two descriptors of one channel are at least a unique
 word and a header apart (96 symbols), so the spacing stands for that limit.
 
 The records harness drives the units with a parity-side source and an AXI4 subordinate. The
@@ -932,8 +936,11 @@ source sends, per channel, bursts of 1 to 4 records in index order, or an abort 
 record, and nothing for a disabled channel. The subordinate stalls the address and data channels
 at will and may return SLVERR or hold a response for any time, but answers only a write whose
 address and last beat have both arrived. Software moves ``RING_CONS`` forward over published
-records only, and restarts the ring only from idle. Up to the depth of the ``bmc`` task, the
-harness checks that:
+records only, and restarts the ring only from idle. The ``ring`` task proves the first two items
+below in every reachable state. It also proves the invariants that make them inductive: the
+write slot is ``RING_PROD`` plus the outstanding writes while the ring runs, and ``RING_RSVD`` is
+the sum of the records still to come for admitted bursts, the records waiting in the queue and
+the outstanding writes. Up to the depth of the ``bmc`` task, the harness checks that:
 
 - every write goes to a slot from ``RING_PROD`` up to the slot before ``RING_CONS``, so it never
   touches a record that software has not read, and the ring never fills completely;

@@ -446,6 +446,9 @@ module rb_rec_fv (
       assert ({1'b0, reserved} + {1'b0, ring_distance(cons_seen_q, prod)} <= {1'b0, size_q} - 1'b1);
       assert (stopped || (reserved >= {{(RING_W - OUT_W) {1'b0}}, outstanding}));
 
+      // The ring task leaves out the order and drop-count properties, which only the bounded
+      // check covers.
+`ifndef RING_ONLY
       // records of a burst leave in order, each once, and none is lost unless the burst is cut
       if (launch && (q_rec_idx == {IDX_W{1'b0}})) begin
         assert (!first_q[q_ch][q_rec_bseq]);
@@ -460,6 +463,7 @@ module rb_rec_fv (
         assert (q_rec_idx <= q_rec_count);
         assert (q_last == (q_rec_idx == q_rec_count));
       end
+`endif
     end
   end
 
@@ -520,6 +524,7 @@ module rb_rec_fv (
 
   // a dropped burst is counted once, and never one whose records were all published
   always @(posedge clk) begin
+`ifndef RING_ONLY
     if (!init_q) begin
       for (c = 0; c < NCH; c = c + 1) begin
         assert ((adm_drop_add[c*PEND_W+:PEND_W] + axi_drop_add[c*PEND_W+:PEND_W]) == drop_expect[c]);
@@ -530,6 +535,7 @@ module rb_rec_fv (
         assert (!dropped_q[fl_ch_q[fl_rd_q]][fl_bseq_q[fl_rd_q]]);
       end
     end
+`endif
   end
 
   // advance the observers
@@ -590,6 +596,82 @@ module rb_rec_fv (
         if (publish && fl_final_q[fl_rd_q]) begin
           done_q[fl_ch_q[fl_rd_q]][fl_bseq_q[fl_rd_q]] <= 1'b1;
         end
+      end
+    end
+  end
+
+
+  // Invariants that make the ring properties inductive: the ring indices, the outstanding
+  // writes and the reservations agree with the units' state.
+  reg           ring_enable_prev_q;
+  reg     [3:0] rem_sum;
+  reg     [2:0] queue_count;
+  reg     [2:0] out_count;
+  integer       ic;
+
+  always @(posedge clk) begin
+    ring_enable_prev_q <= init_q ? 1'b0 : reg_en_q;
+  end
+
+  always @(*) begin
+    rem_sum = 4'd0;
+    for (ic = 0; ic < NCH; ic = ic + 1) begin
+      rem_sum = rem_sum + u_adm.rem_q[ic*(IDX_W+1)+:IDX_W+1];
+    end
+    queue_count = {2'b00, u_queue.valid_q[0]} + {2'b00, u_queue.valid_q[1]};
+    out_count   = 3'd0;
+    for (ic = 0; ic < MAX_OUT; ic = ic + 1) begin
+      out_count = out_count + u_axi.out_valid_q[ic];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!init_q) begin
+      // ring indices and software's view
+      assert (u_axi.prod_q < size_q && u_axi.slot_q < size_q);
+      assert (cons_q < size_q && cons_seen_q < size_q);
+      assert (cons_seen_q == u_adm.cons_q);
+      assert (reg_start_q || (ring_distance(
+          cons_seen_q, cons_q
+      ) <= ring_distance(
+          cons_seen_q, prod
+      )));
+      assert (enable_q == ring_enable_prev_q);
+
+      // outstanding writes, in order
+      assert (u_axi.out_q == out_count && u_axi.out_q <= MAX_OUT);
+      assert (u_axi.out_wr_q == u_axi.out_rd_q + u_axi.out_q[1:0]);
+      for (ic = 0; ic < MAX_OUT; ic = ic + 1) begin
+        assert (u_axi.out_valid_q[ic] ==
+                (((2'(ic) - u_axi.out_rd_q) < u_axi.out_q[1:0]) || (u_axi.out_q == 3'd4)));
+      end
+      assert (aw_pend_q == u_axi.out_q - u_axi.awvalid_q);
+      assert (w_pend_q == u_axi.out_q - u_axi.w_busy_q);
+      assert (!u_axi.awvalid_q || (u_axi.out_q != 0));
+      assert (!u_axi.w_busy_q || (u_axi.out_q != 0));
+
+      // record queue
+      assert (u_queue.wr_ptr_q == u_queue.rd_ptr_q + queue_count[0]);
+      assert ((queue_count == 0) || u_queue.valid_q[u_queue.rd_ptr_q]);
+      for (ic = 0; ic < QUEUE_DEPTH; ic = ic + 1) begin
+        if (u_queue.valid_q[ic]) begin
+          assert (u_queue.data_q[ic][CH_LSB] == q_entry_ch[ic]);
+        end
+      end
+
+      // reservations: records still to come, waiting and in flight
+      if (!reg_en_q && !enable_q && !stop_proc_q) begin
+        assert (rem_sum == 0 && queue_count == 0);
+      end
+      if (!u_axi.stopped_q) begin
+        assert (u_axi.slot_q == ((u_axi.prod_q + u_axi.out_q >= size_q) ?
+            (u_axi.prod_q + u_axi.out_q - size_q) : (u_axi.prod_q + u_axi.out_q)));
+      end
+      if (!stop_proc_q && !u_axi.stopped_q) begin
+        assert ({1'b0, reserved} == {1'b0, rem_sum} + queue_count + u_axi.out_q);
+      end
+      if (!stop_proc_q && u_axi.stopped_q) begin
+        assert (reserved == 0 && rem_sum == 0 && queue_count == 0);
       end
     end
   end
