@@ -866,7 +866,7 @@ sources are written to ``build/coverage/annotated``.
 Formal proofs
 -------------
 
-``make formal`` runs every task of ``formal/`` with SymbiYosys, ``FORMAL_JOBS`` (4) at a time,
+``make formal`` runs the tasks of ``FORMAL_TASKS`` with SymbiYosys, ``FORMAL_JOBS`` (4) at a time,
 prints each task's mode, its depth where it has one, its result and its run time as it ends, and
 a summary of all tasks at the end. A task passes only when SymbiYosys reports PASS. A failed task,
 an undecided proof, a crash or a task that runs past ``FORMAL_TIMEOUT`` (900 s) fails the target.
