@@ -119,7 +119,7 @@ def alarm_bits(case, channel, setup_ops):
             if reason is not None:
                 out[(b["enable"], b["seq"], m)] = reason
                 continue
-            passed, _ = wf.check_message(bits, case.crc)
+            passed, _ = wf.check_message(bits, b["crc"])
             if seen % window == 0:
                 count = 0
             seen += 1
