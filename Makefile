@@ -193,6 +193,13 @@ $(RESULTS)/%.top-verilator.result: $(TOP_CASE_BUILD)/%/expected.txt $(TB_BIN) FO
 $(RESULTS)/%.top-sim.result: $(TOP_CASE_BUILD)/%/expected.txt FORCE
 	$(call run_test,$*.top-sim,$(call SIM_RUN,$(TB_LIST),rb_tb,$(SEED)) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED),rb_tb)
 
+# One top-level case alone, failing on a mismatch: make <case>.top-verilator or <case>.top-sim.
+%.top-verilator: $(RESULTS)/%.top-verilator.result
+	@grep -qx PASS $<
+
+%.top-sim: $(RESULTS)/%.top-sim.result
+	@grep -qx PASS $<
+
 # unit testbenches
 $(UNIT_BUILD)/%/unit_tb: FORCE
 	@echo "build $*_tb in Verilator"

@@ -41,7 +41,13 @@ checks the records in the slots from its consumer index up to ``RING_PROD`` and 
 ``RING_CONS``. After the lanes end it waits ``tail_clocks``, drains the ring once more, runs
 ``final.txt`` if the case has one, and reports. With ``actions.txt`` it also runs timed actions
 while the lanes play (see below). The run passes only if no check failed, and prints
-``PASS rb_tb <case>`` as its last line. A failure ends with ``$fatal``.
+``PASS rb_tb <case>`` as its last line. A failed check does not stop the run: every one is
+counted and printed with its channel, burst sequence number, message index, the field or check,
+the expected value and the value seen. The run goes on to its normal end, prints the failed
+checks by kind and the errors of each testbench part, and ends with ``$fatal`` and the error
+count. Only the watchdog, a failed assertion of a bound checker (Verilator stops at the first),
+a case that cannot be loaded and a failed ``setup.txt`` end the run early, so a hung block still
+ends at the watchdog.
 
 ``station_time`` counts clocks from a start value taken from the seed, so every record's time can
 be placed against the lane clocks.
@@ -55,7 +61,8 @@ Lane spacing
 Plusargs
    ``+case=<folder>`` (required) and ``+seed=N`` (default 1). ``+gaps``, ``+backpressure``,
    ``+b_latency``, ``+b_jitter``, ``+axi_error`` and ``+watchdog`` override the case parameters
-   of the same names, and ``+max_errors=N`` (default 20) stops the run after that many errors.
+   of the same names, and ``+max_errors=N`` stops the run after that many errors (by default
+   there is no limit).
 
 Random state
    Verilator builds with ``--x-assign unique --x-initial unique`` and runs with
@@ -284,19 +291,22 @@ Interrupts
 The action ``I`` checks the ``RECORDS`` cause against the ``irq`` pin at every clock edge. It
 takes the APB port from the software loop, enables ``RECORDS`` alone, and makes the memory hold
 every write response until the check releases it on a chosen edge. Publication therefore falls
-on a known clock, and nothing else changes ``irq``. The specification does not fix the clocks
-from a write response to ``irq`` high, nor from a W1C of ``IRQ_STATUS`` to ``irq`` low, so the
-check measures both once on a lone record and requires the same figures on every later record
-and clear. A step that needs two records close together first waits until the memory holds two
-responses. The steps are these:
+on a known clock, and nothing else changes ``irq``. A record is published in the clock after its
+write response handshake and sets ``RECORDS`` in the clock after that, and ``irq`` is an OR of
+registers, so ``irq`` must first be high at the second clock edge after the handshake. A W1C
+takes effect in the first clock after its access, so ``irq`` must be low at the first edge after
+the access completes. The check measures both delays on a lone record and compares them with
+these figures, then requires the measured figures on every later record and clear. A step that
+needs two records close together first waits until the memory holds two responses. The steps are
+these:
 
 - count 3 without timer: ``irq`` low through two records and high from the third, and a record
   published while the cause is set does not count after the clear;
 - count 0, which acts as 1;
-- timer 200 with count 255: ``irq`` high 200 clocks after the first record, within one clock
-  either way because the specification does not say in which clock a record counts as
-  published, and a second record during the timer does not restart it; no rise without a
-  record after the clear;
+- timer 200 with count 255: the timer has run its 200 clocks in the 200th clock after the first
+  record's publication and sets ``RECORDS`` in the clock after that, as the count does, so
+  ``irq`` must first be high exactly 202 edges after that record's handshake. A second record
+  during the timer does not restart it, and nothing rises without a record after the clear;
 - count 2 with a timer of 600: the count comes first;
 - five W1C writes of ``RECORDS`` whose clear falls from two clocks before to two clocks after the
   clock in which a new record sets the cause. ``irq`` must dip, stay high or fall exactly as the

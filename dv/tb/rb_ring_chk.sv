@@ -58,10 +58,34 @@ module rb_ring_chk
   longint          first_response = -1;
   longint          last_response = -1;
 
-  // Report a failed check.
-  function automatic void fail(input string text);
+  // failed checks by kind, for the summary at the end
+  int              failures_by_kind         [string];
+
+  // Report a failed check and count it under its kind.
+  function automatic void fail_kind(input string kind, input string text);
     $display("ERROR: ring: %s", text);
     errors++;
+    if (!failures_by_kind.exists(kind)) failures_by_kind[kind] = 0;
+    failures_by_kind[kind]++;
+  endfunction
+
+  function automatic void fail(input string text);
+    fail_kind("other", text);
+  endfunction
+
+  // Report one field that differs from its expected value.
+  function automatic void fail_field(input int channel, input int burst, input int index,
+                                     input string field, input string expected,
+                                     input string observed);
+    fail_kind(field, $sformatf(
+              "channel %0d burst %0d index %0d: %s expected %s, seen %s",
+              channel,
+              burst,
+              index,
+              field,
+              expected,
+              observed
+              ));
   endfunction
 
   // Read expected.txt; an unparsable line or an empty list is an error.
@@ -289,17 +313,9 @@ module rb_ring_chk
     if (!field_compared.exists(name)) field_compared[name] = 0;
     field_compared[name]++;
     if (got < low || got > high) begin
-      fail($sformatf(
-           "channel %0d burst %0d index %0d: %s %0d, model %0d (%0d to %0d)",
-           record.channel,
-           record.burst_seq,
-           record.index,
-           name,
-           got,
-           want.value,
-           low,
-           high
-           ));
+      fail_field(record.channel, record.burst_seq, record.index, name,
+                 low == high ? $sformatf("%0d", want.value)
+                 : $sformatf("%0d (%0d to %0d)", want.value, low, high), $sformatf("%0d", got));
     end
   endfunction
 
@@ -327,7 +343,7 @@ module rb_ring_chk
     end
     accepted = rb_tb.line_accept(got.channel / LaneChannels, want.uw_line.value);
     if (accepted < 0) begin
-      fail($sformatf(
+      fail_kind("station_time", $sformatf(
            "channel %0d burst %0d: UW line %0d was never accepted",
            got.channel,
            got.burst_seq,
@@ -349,15 +365,9 @@ module rb_ring_chk
     if (field_compared["station_time"] == 1 || delay < latch_low) latch_low = delay;
     if (field_compared["station_time"] == 1 || delay > latch_high) latch_high = delay;
     if (delay < want.time_low || delay > want.time_high) begin
-      fail($sformatf(
-           "channel %0d burst %0d index %0d: station time %0d clocks after the UW's last sample, model %0d to %0d",
-           got.channel,
-           got.burst_seq,
-           got.index,
-           delay,
-           want.time_low,
-           want.time_high
-           ));
+      fail_field(got.channel, got.burst_seq, got.index, "station_time",
+                 $sformatf("%0d to %0d clocks after the UW's last sample", want.time_low,
+                           want.time_high), $sformatf("%0d", delay));
     end
   endfunction
 
@@ -375,30 +385,54 @@ module rb_ring_chk
     end
   endfunction
 
-  // Compare a record with the expected one, field by field.
+  // Compare a record with the expected one, field by field; with report set, every differing
+  // field is an error of its own.
   function automatic bit same(input record_fields_t got, input expected_t want, input bit report);
-    string text;
-    text = "";
-    if (got.burst_seq != want.burst_seq)
-      text = {text, $sformatf(" burst %0d/%0d", got.burst_seq, want.burst_seq)};
-    if (got.index != want.index) text = {text, $sformatf(" index %0d/%0d", got.index, want.index)};
-    if (got.count != want.count) text = {text, $sformatf(" count %0d/%0d", got.count, want.count)};
-    if (got.rate != want.rate) text = {text, $sformatf(" rate %0d/%0d", got.rate, want.rate)};
-    if (got.spare != want.spare) text = {text, $sformatf(" spare %0d/%0d", got.spare, want.spare)};
-    if (got.crc_pass != want.crc_pass)
-      text = {text, $sformatf(" crc_pass %0d/%0d", got.crc_pass, want.crc_pass)};
-    if (got.message != want.message)
-      text = {text, $sformatf(" message %064h/%064h", got.message, want.message)};
-    if (report && text.len() > 0) begin
-      fail($sformatf(
-           "channel %0d record %0d differs from expected.txt line %0d (got/expected):%s",
-           got.channel,
-           got.record_seq,
-           want.file_line,
-           text
-           ));
+    string field[$];
+    string expected[$];
+    string observed[$];
+    if (got.burst_seq != want.burst_seq) begin
+      field.push_back("burst_seq");
+      expected.push_back($sformatf("%0d", want.burst_seq));
+      observed.push_back($sformatf("%0d", got.burst_seq));
     end
-    return text.len() == 0;
+    if (got.index != want.index) begin
+      field.push_back("index");
+      expected.push_back($sformatf("%0d", want.index));
+      observed.push_back($sformatf("%0d", got.index));
+    end
+    if (got.count != want.count) begin
+      field.push_back("count");
+      expected.push_back($sformatf("%0d", want.count));
+      observed.push_back($sformatf("%0d", got.count));
+    end
+    if (got.rate != want.rate) begin
+      field.push_back("rate");
+      expected.push_back($sformatf("%0d", want.rate));
+      observed.push_back($sformatf("%0d", got.rate));
+    end
+    if (got.spare != want.spare) begin
+      field.push_back("spare");
+      expected.push_back($sformatf("%0d", want.spare));
+      observed.push_back($sformatf("%0d", got.spare));
+    end
+    if (got.crc_pass != want.crc_pass) begin
+      field.push_back("crc_pass");
+      expected.push_back($sformatf("%0d", want.crc_pass));
+      observed.push_back($sformatf("%0d", got.crc_pass));
+    end
+    if (got.message != want.message) begin
+      field.push_back("message");
+      expected.push_back($sformatf("%064h", want.message));
+      observed.push_back($sformatf("%064h", got.message));
+    end
+    if (report) begin
+      foreach (field[k]) begin
+        fail_field(got.channel, want.burst_seq, want.index, field[k],
+                   $sformatf("%s (expected.txt line %0d)", expected[k], want.file_line), observed[k]);
+      end
+    end
+    return field.size() == 0;
   endfunction
 
   // Check the fields that every record must hold, whatever was sent.
@@ -406,42 +440,38 @@ module rb_ring_chk
     bit [31:0] value;
     bit [31:0] field;
     if (got.record_seq != next_record_seq) begin
-      fail($sformatf("record sequence number %0d, expected %0d", got.record_seq, next_record_seq));
+      fail_field(got.channel, got.burst_seq, got.index, "record_seq",
+                 $sformatf("%0d", next_record_seq), $sformatf("%0d", got.record_seq));
     end
     next_record_seq = got.record_seq + 1;
-    if (got.info[31:18] != 0)
-      fail($sformatf("information word 0x%08h has reserved bits set", got.info));
-    if (got.last_word != 0)
-      fail($sformatf("record %0d bytes 60 to 63 are 0x%08h", got.record_seq, got.last_word));
-    if (got.rate == 3) fail($sformatf("record %0d has the reserved rate", got.record_seq));
+    if (got.info[31:18] != 0) begin
+      fail_field(got.channel, got.burst_seq, got.index, "info_reserved", "0",
+                 $sformatf("0x%04h", got.info[31:18]));
+    end
+    if (got.last_word != 0) begin
+      fail_field(got.channel, got.burst_seq, got.index, "bytes_60_63", "0",
+                 $sformatf("0x%08h", got.last_word));
+    end
+    if (got.rate == 3) fail_field(got.channel, got.burst_seq, got.index, "rate", "0 to 2", "3");
     if (got.index >= got.count) begin
-      fail($sformatf("record %0d index %0d of count %0d", got.record_seq, got.index, got.count));
+      fail_field(got.channel, got.burst_seq, got.index, "index",
+                 $sformatf("below the count %0d", got.count), $sformatf("%0d", got.index));
     end
     value = crc_check_value(got.message, crc);
     if (got.check_value != value) begin
-      fail($sformatf(
-           "record %0d check value 0x%08h, computed 0x%08h", got.record_seq, got.check_value, value
-           ));
+      fail_field(got.channel, got.burst_seq, got.index, "check_value", $sformatf("0x%08h", value),
+                 $sformatf("0x%08h", got.check_value));
     end
     field = crc_field(got.message, crc.degree);
     if (got.crc_pass != int'(field == value)) begin
-      fail($sformatf(
-           "record %0d CRC pass %0d, but the CRC field 0x%08h and V 0x%08h say %0d",
-           got.record_seq,
-           got.crc_pass,
-           field,
-           value,
-           field == value
-           ));
+      fail_field(got.channel, got.burst_seq, got.index, "crc_pass",
+                 $sformatf("%0d (CRC field 0x%08h, V 0x%08h)", field == value, field, value),
+                 $sformatf("%0d", got.crc_pass));
     end
     if (got.station_time < time_base + lanes_start || got.station_time > now) begin
-      fail($sformatf(
-           "record %0d station time %0d outside %0d to %0d",
-           got.record_seq,
-           got.station_time,
-           time_base + lanes_start,
-           now
-           ));
+      fail_field(got.channel, got.burst_seq, got.index, "station_time",
+                 $sformatf("%0d to %0d", time_base + lanes_start, now),
+                 $sformatf("%0d", got.station_time));
     end
   endfunction
 
@@ -450,49 +480,45 @@ module rb_ring_chk
     int c;
     c = got.channel;
     if (closed[c] && got.burst_seq == closed_seq[c]) begin
-      fail($sformatf(
-           "channel %0d burst %0d index %0d written after the ring restart that ended its burst",
-           c,
-           got.burst_seq,
-           got.index
-           ));
+      fail_field(c, got.burst_seq, got.index, "after_restart",
+                 "no record of a burst cut by the ring restart", "a record");
     end
     if (open[c] && got.burst_seq == open_seq[c]) begin
-      if (got.index != open_next[c] || got.count != open_count[c] || got.rate != open_rate[c]
-          || got.spare != open_spare[c] || got.station_time != open_time[c]) begin
-        fail($sformatf(
-             "channel %0d burst %0d: record index %0d count %0d rate %0d spare %0d time %0d after index %0d count %0d rate %0d spare %0d time %0d",
-             c,
-             got.burst_seq,
-             got.index,
-             got.count,
-             got.rate,
-             got.spare,
-             got.station_time,
-             open_next[c] - 1,
-             open_count[c],
-             open_rate[c],
-             open_spare[c],
-             open_time[c]
-             ));
+      if (got.index != open_next[c]) begin
+        fail_field(c, got.burst_seq, got.index, "burst_index", $sformatf("%0d", open_next[c]),
+                   $sformatf("%0d", got.index));
+      end
+      if (got.count != open_count[c]) begin
+        fail_field(c, got.burst_seq, got.index, "burst_count", $sformatf("%0d", open_count[c]),
+                   $sformatf("%0d", got.count));
+      end
+      if (got.rate != open_rate[c]) begin
+        fail_field(c, got.burst_seq, got.index, "burst_rate", $sformatf("%0d", open_rate[c]),
+                   $sformatf("%0d", got.rate));
+      end
+      if (got.spare != open_spare[c]) begin
+        fail_field(c, got.burst_seq, got.index, "burst_spare", $sformatf("%0d", open_spare[c]),
+                   $sformatf("%0d", got.spare));
+      end
+      if (got.station_time != open_time[c]) begin
+        fail_field(c, got.burst_seq, got.index, "burst_station_time",
+                   $sformatf("%0d", open_time[c]), $sformatf("%0d", got.station_time));
       end
     end else begin
       if (open[c] && open_next[c] != open_count[c] && !stop_allowed
           && open_presence[c] != PresencePrefix) begin
-        fail($sformatf(
-             "channel %0d burst %0d ended after %0d of %0d records",
-             c,
-             open_seq[c],
-             open_next[c],
-             open_count[c]
-             ));
+        fail_field(c, open_seq[c], open_next[c], "burst_records",
+                   $sformatf("%0d records", open_count[c]),
+                   $sformatf("%0d before burst %0d", open_next[c], got.burst_seq));
       end
       if (seen[c] && (((got.burst_seq - open_seq[c]) & 32'hFFFF) == 0
                       || ((got.burst_seq - open_seq[c]) & 32'hFFFF) >= 32'h8000)) begin
-        fail($sformatf("channel %0d burst %0d follows burst %0d", c, got.burst_seq, open_seq[c]));
+        fail_field(c, got.burst_seq, got.index, "burst_order",
+                   $sformatf("a burst after %0d", open_seq[c]), $sformatf("%0d", got.burst_seq));
       end
       if (got.index != 0) begin
-        fail($sformatf("channel %0d burst %0d starts with index %0d", c, got.burst_seq, got.index));
+        fail_field(c, got.burst_seq, got.index, "burst_index", "0 at the burst's first record",
+                   $sformatf("%0d", got.index));
       end
       open_seq[c] = got.burst_seq;
       open_count[c] = got.count;
@@ -505,6 +531,19 @@ module rb_ring_chk
     open_next[c] = got.index + 1;
   endfunction
 
+  // Find the expected record of the same channel, enable, burst and index, whatever its
+  // content, or -1.
+  function automatic int same_place(input record_fields_t got);
+    foreach (expected_all[n]) begin
+      if (!found[n] && expected_all[n].channel == got.channel
+          && expected_all[n].enable == channel_enable[got.channel]
+          && expected_all[n].burst_seq == got.burst_seq && expected_all[n].index == got.index) begin
+        return n;
+      end
+    end
+    return -1;
+  endfunction
+
   // Find the expected record that a record answers.
   function automatic int match(input record_fields_t got, input int slot);
     if (exact) begin
@@ -514,14 +553,9 @@ module rb_ring_chk
         void'(pending[got.channel].pop_front());
       end
       if (pending[got.channel].size() == 0) begin
-        fail($sformatf(
-             "channel %0d record %0d in slot %0d, burst %0d index %0d, is not expected",
-             got.channel,
-             got.record_seq,
-             slot,
-             got.burst_seq,
-             got.index
-             ));
+        fail_field(got.channel, got.burst_seq, got.index, "unexpected_record",
+                   "no further record of the channel",
+                   $sformatf("record %0d in slot %0d", got.record_seq, slot));
         return -1;
       end
       if (!same(got, pending[got.channel][0], 1)) begin
@@ -540,7 +574,10 @@ module rb_ring_chk
         return n;
       end
     end
-    if (exact) fail("matched record missing from the expected list");
+    if (exact) begin
+      fail_field(got.channel, got.burst_seq, got.index, "expected_list",
+                 "the matched record in the list", "none");
+    end
     return -1;
   endfunction
 
@@ -564,7 +601,13 @@ module rb_ring_chk
     end
     n = match(got, slot);
     if (n < 0) begin
+      int place;
+
+      // Compare the model's fields of a record that differs in content, so that every symptom
+      // of it is reported.
       unmatched++;
+      place = exact ? same_place(got) : -1;
+      if (place >= 0) check_model_fields(got, place);
       return;
     end
     matched++;
@@ -577,24 +620,16 @@ module rb_ring_chk
       return;
     end
     if (accepted < 0 || accepted > response_at) begin
-      fail($sformatf(
-           "channel %0d burst %0d index %0d written at clock %0d before line %0d was accepted",
-           got.channel,
-           got.burst_seq,
-           got.index,
-           response_at,
-           expected_all[n].last_line
-           ));
+      fail_field(got.channel, got.burst_seq, got.index, "latency",
+                 $sformatf("written after line %0d was accepted (clock %0d)",
+                           expected_all[n].last_line, accepted),
+                 $sformatf("written at clock %0d", response_at));
       return;
     end
     if (got.station_time > time_base + accepted) begin
-      fail($sformatf(
-           "channel %0d burst %0d station time %0d is after its last sample at %0d",
-           got.channel,
-           got.burst_seq,
-           got.station_time,
-           time_base + accepted
-           ));
+      fail_field(got.channel, got.burst_seq, got.index, "station_time",
+                 $sformatf("at most %0d, the burst's last sample", time_base + accepted),
+                 $sformatf("%0d", got.station_time));
     end
     latency = response_at - accepted;
     if (latency > worst_latency) begin
@@ -604,20 +639,9 @@ module rb_ring_chk
     end
     if (clocks_to_us(latency) > latency_limit_us) begin
       over_limit++;
-      if (over_limit <= 5) begin
-        fail($sformatf(
-             "channel %0d burst %0d index %0d latency %.2f us over %.2f us",
-             got.channel,
-             got.burst_seq,
-             got.index,
-             clocks_to_us(
-                 latency
-             ),
-             latency_limit_us
-             ));
-      end else begin
-        errors++;
-      end
+      fail_field(got.channel, got.burst_seq, got.index, "latency",
+                 $sformatf("at most %.2f us", latency_limit_us),
+                 $sformatf("%.2f us", clocks_to_us(latency)));
     end
     if (records % 100 == 0) $display("ring: %0d records checked", records);
   endtask
@@ -628,25 +652,17 @@ module rb_ring_chk
     dropped = 0;
     while (pending[c].size() > 0 && pending[c][0].enable == channel_enable[c]) begin
       if (pending[c][0].presence == PresenceRequired) begin
-        fail($sformatf(
-             "channel %0d burst %0d index %0d (expected.txt line %0d) missing at the disable",
-             c,
-             pending[c][0].burst_seq,
-             pending[c][0].index,
-             pending[c][0].file_line
-             ));
+        fail_field(c, pending[c][0].burst_seq, pending[c][0].index, "missing_record",
+                   $sformatf("expected.txt line %0d before the disable", pending[c][0].file_line),
+                   "none");
       end
       void'(pending[c].pop_front());
       dropped++;
     end
     if (open[c] && open_next[c] != open_count[c] && open_presence[c] != PresencePrefix) begin
-      fail($sformatf(
-           "channel %0d burst %0d has %0d of %0d records at the disable",
-           c,
-           open_seq[c],
-           open_next[c],
-           open_count[c]
-           ));
+      fail_field(c, open_seq[c], open_next[c], "burst_records",
+                 $sformatf("%0d records", open_count[c]),
+                 $sformatf("%0d at the disable", open_next[c]));
     end
     $display("ring: channel %0d enable %0d ended, %0d expected records not written", c,
              channel_enable[c], dropped);
@@ -662,13 +678,9 @@ module rb_ring_chk
     for (int c = 0; c < Channels; c++) begin
       if (open[c] && open_next[c] != open_count[c]) begin
         if (open_presence[c] != PresencePrefix) begin
-          fail($sformatf(
-               "channel %0d burst %0d cut by the ring restart after %0d of %0d records",
-               c,
-               open_seq[c],
-               open_next[c],
-               open_count[c]
-               ));
+          fail_field(c, open_seq[c], open_next[c], "burst_records",
+                     $sformatf("%0d records or a prefix burst", open_count[c]),
+                     $sformatf("%0d at the ring restart", open_next[c]));
         end
         closed[c] = 1;
         closed_seq[c] = open_seq[c];
@@ -716,26 +728,19 @@ module rb_ring_chk
     for (int c = 0; c < Channels; c++) begin
       if (open[c] && open_next[c] != open_count[c] && !stop_allowed
           && open_presence[c] != PresencePrefix) begin
-        fail($sformatf(
-             "channel %0d burst %0d has %0d of %0d records at the end",
-             c,
-             open_seq[c],
-             open_next[c],
-             open_count[c]
-             ));
+        fail_field(c, open_seq[c], open_next[c], "burst_records",
+                   $sformatf("%0d records", open_count[c]),
+                   $sformatf("%0d at the end", open_next[c]));
       end
       while (pending[c].size() > 0 && pending[c][0].presence != PresenceRequired) begin
         void'(pending[c].pop_front());
       end
-      if (exact && !stop_allowed && pending[c].size() > 0) begin
-        fail($sformatf(
-             "channel %0d: %0d expected records missing, first burst %0d index %0d (expected.txt line %0d)",
-             c,
-             pending[c].size(),
-             pending[c][0].burst_seq,
-             pending[c][0].index,
-             pending[c][0].file_line
-             ));
+      if (exact && !stop_allowed) begin
+        foreach (pending[c][k]) begin
+          if (pending[c][k].presence != PresenceRequired) continue;
+          fail_field(c, pending[c][k].burst_seq, pending[c][k].index, "missing_record",
+                     $sformatf("expected.txt line %0d", pending[c][k].file_line), "none");
+        end
       end
     end
     found_percent = expected_all.size() > 0 ? 100.0 * real'(expected_all.size() - missing)
@@ -748,6 +753,9 @@ module rb_ring_chk
     $display("ring: %0d records, %0d matched, %0d unmatched, %0d of %0d expected not found",
              records, matched, unmatched, missing, expected_all.size());
     report_fields();
+    foreach (failures_by_kind[kind]) begin
+      $display("ring: %0d failed checks of %s", failures_by_kind[kind], kind);
+    end
     if (last_response > first_response) begin
       $display("ring: %0d records from clock %0d to %0d, %.1f Mbit/s of messages", records,
                first_response, last_response,

@@ -10,6 +10,13 @@ module rb_tb;
   localparam longint IrqTimer = 200;
   localparam longint ReleaseClocks = 2;
 
+  // A record is published in the clock after its write response handshake and sets RECORDS in
+  // the clock after that, and irq is an OR of registers, so irq is first sampled high at the
+  // second edge after the handshake. A W1C takes effect in the first clock after its access,
+  // so irq is sampled low at the next edge.
+  localparam longint RecordsRiseClocks = 2;
+  localparam longint ClearFallClocks = 1;
+
   // clock, reset and station time
   logic                    clk;
   logic                    rst_n;
@@ -266,6 +273,8 @@ module rb_tb;
   task automatic finish_run();
     if (finished) return;
     finished = 1;
+    $display("tb: errors: testbench %0d, lanes %0d and %0d, APB %0d, memory %0d, ring checker %0d",
+             tb_errors, u_lane0.errors, u_lane1.errors, u_apb.errors, u_mem.errors, u_chk.errors);
     if (total_errors() == 0) begin
       $display("PASS rb_tb %s", case_dir);
       $finish;
@@ -944,7 +953,8 @@ module rb_tb;
     u_apb.write(RB_REG_IRQ_ENABLE, 32'h1);
     u_apb.check(RB_REG_IRQ_STATUS, 32'h1, 32'h0);
 
-    // Measure the response-to-irq and clear-to-irq clocks, which no rule fixes.
+    // Measure the response-to-irq and clear-to-irq clocks on a lone record. Later steps
+    // compare with these measured figures, so that one wrong figure fails once.
     quiet = now_edge();
     publish_and_rise(quiet, irq_rise_clocks, ok);
     if (!ok) begin
@@ -954,6 +964,14 @@ module rb_tb;
     clear_records(irq_fall_clocks);
     $display("tb: irq rises %0d clocks after a write response, falls %0d clocks after a W1C",
              irq_rise_clocks, irq_fall_clocks);
+    if (irq_rise_clocks != RecordsRiseClocks) begin
+      tb_fail($sformatf("irq rose %0d clocks after a write response handshake, expected %0d",
+                        irq_rise_clocks, RecordsRiseClocks));
+    end
+    if (irq_fall_clocks != ClearFallClocks) begin
+      tb_fail($sformatf("irq fell %0d clocks after a W1C of RECORDS, expected %0d",
+                        irq_fall_clocks, ClearFallClocks));
+    end
 
     // Count 3 without timer: two records leave irq low, the third raises it.
     u_apb.write(RB_REG_IRQ_COAL, 32'h0000_0003);
@@ -991,8 +1009,8 @@ module rb_tb;
     clear_again();
 
     // Timer without count: the timer runs from the first record after the clear, and a second
-    // record does not restart it. The rise may be one clock either side of the count rise plus
-    // the timer, because the clock in which a record counts as published is not defined.
+    // record does not restart it. It has run its clocks in the timer-th clock after the
+    // publication, and RECORDS is set in the clock after that, as for the count.
     u_apb.write(RB_REG_IRQ_COAL, {24'(IrqTimer), 8'hFF});
     wait_two_responses(ok);
     quiet = now_edge();
@@ -1005,14 +1023,14 @@ module rb_tb;
                second - taken);
       if (second - taken >= IrqTimer) tb_fail("the second record came after the timer ran out");
     end
-    expected_edge = taken + irq_rise_clocks + IrqTimer;
+    expected_edge = taken + RecordsRiseClocks + IrqTimer;
     while (now_edge() < expected_edge + IrqSettle) @(posedge clk);
     high = irq_first(quiet, expected_edge + IrqSettle - 2, 1'b1);
-    $display("tb: timer %0d raised irq %0d clocks after the first record (count rise plus %0d)",
-             IrqTimer, high - taken, high - taken - irq_rise_clocks);
-    if (high < expected_edge - 1 || high > expected_edge + 1) begin
-      tb_fail($sformatf("timer %0d: irq high at edge %0d, expected %0d", IrqTimer, high,
-                        expected_edge));
+    $display("tb: timer %0d raised irq %0d clocks after the first record's response, expected %0d",
+             IrqTimer, high - taken, expected_edge - taken);
+    if (high != expected_edge) begin
+      tb_fail($sformatf("timer %0d: irq high at edge %0d, expected %0d (first record at %0d)",
+                        IrqTimer, high, expected_edge, taken));
     end else begin
       irq_expect(quiet, high - 1, 1'b0, "before the timer ran out");
       irq_expect(high, now_edge() - 1, 1'b1, "after the timer ran out");
@@ -1255,14 +1273,15 @@ module rb_tb;
     end
   endtask
 
-  // Stop a hung run and a run with too many errors.
+  // Stop a hung run at once. Other errors let the run go on to its end, unless +max_errors
+  // sets a limit.
   always @(posedge clk) begin
     if (watchdog_clocks > 0 && cycle >= watchdog_clocks) begin
       $display("ERROR: tb: watchdog expired at clock %0d", cycle);
       tb_errors++;
       finish_run();
     end
-    if (total_errors() > max_errors) begin
+    if (max_errors > 0 && total_errors() > max_errors) begin
       $display("ERROR: tb: stopping after %0d errors", total_errors());
       finish_run();
     end
@@ -1298,7 +1317,7 @@ module rb_tb;
     min_found = 0.0;
     poll_clocks = 200;
     watchdog_clocks = 0;
-    max_errors = 20;
+    max_errors = 0;
     records = -1;
     reset_line = -1;
     ring_software_running = 0;
