@@ -779,8 +779,10 @@ target, and must be listed in the README's known issues.
    * - ``crc_reprogram``
      - one-message bursts on three of four channels in each of eight CRC settings (degrees 8,
        16, 24 and 32, reflected and not, with initial values and final XOR, CRC-32 among them),
-       reprogrammed where no burst is in flight, a CRC failure in each setting
-     - V and pass bit of every record against galois and, at CRC-32, zlib, statistics counters
+       reprogrammed where no burst is in flight, a CRC failure in each setting, and channel 20
+       with alarm threshold 1 in windows of 6
+     - V and pass bit of every record against galois and, at CRC-32, zlib, statistics counters,
+       and the alarm bit of channel 20, whose two failures fall under different settings
    * - ``reset_busy_ports``
      - reset while both lanes present samples, writes are outstanding and an APB read is in its
        access phase, on twelve channels with 25% write backpressure, then an access on every
