@@ -318,13 +318,16 @@ formal:
 # Apply each deliberate test bug of the mutant table to a copy and run its test there, or prove
 # the copy equal to the design. A build error, a crash or a time-out is no kill and fails the run.
 MUTANT_UNITS ?= all
+MUTANT_ROWS ?= all
 MUTANT_JOBS ?= 2
+# lane rows of kind lane-sim run in the simulator, from unknown values
+MUTANT_SIM_LANE = $(call SIM_RUN,$(LANE_LIST),rb_lane_tb,1)
 # Survivors that still wait for a new test, each in the README's known issues.
 MUTANT_KNOWN ?= 4,5,8,13,15,16,22,29,30
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) --build-jobs $(JOBS) \
-	  --known "$(MUTANT_KNOWN)"
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --rows $(MUTANT_ROWS) --jobs $(MUTANT_JOBS) \
+	  --build-jobs $(JOBS) --known "$(MUTANT_KNOWN)" --sim-lane "$(MUTANT_SIM_LANE)"
 
 # the equivalence proofs of the mutant table alone
 mutant-proofs:

@@ -11,6 +11,7 @@ import glob
 import os
 import random
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -222,16 +223,20 @@ def make(root, target, args):
     return None
 
 
-def simulate(command, pass_line, root, args):
+def simulate(command, pass_line, root, args, cwd=None, started=None):
     """Run a test binary: killed by a failed check or the testbench watchdog, never by a time-out."""
+    if not command:
+        return "no-simulator"
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=args.run_timeout)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=args.run_timeout, cwd=cwd)
     except subprocess.TimeoutExpired:
         return "timeout"
     with open(os.path.join(root, "mutant_run.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     if result.returncode < 0:
         return "crash"
+    if started and not re.search(started, result.stdout, re.M):
+        return "build-error"
     last = [line for line in result.stdout.splitlines() if line.strip()]
     passed = result.returncode == 0 and (pass_line is None or any(
         re.match(r"^PASS %s( |$)" % re.escape(pass_line), line) for line in last))
@@ -291,18 +296,26 @@ def run_one(row, tracked, args, test=None, root=None):
         status = make(root, "build/rb_tb/rb_tb", args) or simulate(
             [os.path.join(root, "build/rb_tb/rb_tb"), "+case=" + os.path.abspath(os.path.join("build/cases", name))]
             + sim_flags, "rb_tb", root, args)
-    elif kind == "lane":
+    elif kind in ("lane", "lane-sim"):
         out = os.path.abspath(os.path.join(root, "build", "lane_out"))
         shutil.rmtree(out, ignore_errors=True)
         os.makedirs(out)
         case = os.path.abspath(os.path.join("build", "lane", name))
-        status = make(root, "build/rb_lane_tb/rb_lane_tb", args) or simulate(
-            [os.path.join(root, "build/rb_lane_tb/rb_lane_tb"), "+case=" + case, "+out=" + out] + sim_flags,
-            None, root, args)
+        if kind == "lane":
+            status = make(root, "build/rb_lane_tb/rb_lane_tb", args) or simulate(
+                [os.path.join(root, "build/rb_lane_tb/rb_lane_tb"), "+case=" + case, "+out=" + out] + sim_flags,
+                None, root, args)
+        else:
+            # The simulator compiles and runs in one call, so only a log that shows the testbench
+            # started tells a failed run from a build error.
+            status = simulate(shlex.split(args.sim_lane) + ["+seed=1", "+case=" + case, "+out=" + out], None,
+                              root, args, cwd=root, started=r"^lane tb: case ")
         if status == "survived":
             # the run passes only when its boundary files match the bit-true model
             compare = subprocess.run([sys.executable, "dv/model/lanecmp.py", case, out], capture_output=True,
                                      text=True)
+            with open(os.path.join(root, "mutant_run.log"), "a") as handle:
+                handle.write(compare.stdout + compare.stderr)
             lines = [line for line in compare.stdout.splitlines() if line.strip()]
             if compare.returncode != 0 or not lines or not lines[-1].startswith("PASS rb_lane_tb"):
                 status = "killed"
@@ -336,8 +349,13 @@ def run(args):
     tracked = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
     units = args.units.split(",") if args.units and args.units != "all" else None
     kinds = args.kinds.split(",") if args.kinds else None
+    idents = args.rows.split(",") if args.rows and args.rows != "all" else None
     rows = [r for r in table if (units is None or r["unit"] in units) and
-            (kinds is None or r["test"].split(":", 1)[0] in kinds)]
+            (kinds is None or r["test"].split(":", 1)[0] in kinds) and
+            (idents is None or r["id"] in idents)]
+    if idents is not None and len(rows) != len(idents):
+        print("mutants: rows %s are not in the table" % ",".join(sorted(set(idents) - {r["id"] for r in rows})))
+        return 1
     known = set(args.known.split(",")) - {""} if args.known else set()
 
     # every known survivor is in the README's known issues
@@ -349,7 +367,7 @@ def run(args):
     # generate the top-level cases once, in this tree, from the model
     cases = sorted({r["test"].split(":", 1)[1] for r in rows if r["test"].startswith("case:") and not r.get("waiver")})
     lane_cases = sorted({r["test"].split(":", 1)[1] for r in rows
-                         if r["test"].startswith("lane:") and not r.get("waiver")})
+                         if r["test"].split(":", 1)[0] in ("lane", "lane-sim") and not r.get("waiver")})
     targets = ["build/cases/%s/expected.txt" % c for c in cases] + \
         ["build/lane/%s/lane_params.txt" % c for c in lane_cases]
     for target in targets:
@@ -427,7 +445,9 @@ def main():
     p_draw.add_argument("--seed", type=int, default=20261220)
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
-    p_run.add_argument("--kinds", default="", help="comma-separated test kinds: unit, case, lane, proof")
+    p_run.add_argument("--kinds", default="", help="comma-separated test kinds: unit, case, lane, lane-sim, proof")
+    p_run.add_argument("--rows", default="", help="comma-separated row ids, all rows by default")
+    p_run.add_argument("--sim-lane", default="", help="simulator command that compiles and runs the lane testbench")
     p_run.add_argument("--jobs", type=int, default=2)
     p_run.add_argument("--known", default="", help="comma-separated ids of known survivors")
     p_run.add_argument("--build-jobs", type=int, default=2)

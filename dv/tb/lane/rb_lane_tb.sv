@@ -546,6 +546,7 @@ module rb_lane_tb;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "FAIL rb_lane_tb: no +case");
     if (!$value$plusargs("out=%s", out_dir)) out_dir = case_dir;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("lane tb: case %s, seed %0d", case_dir, seed);
     cfg_fd = $fopen({out_dir, "/cfg.txt"}, "w");
     if (cfg_fd == 0) $fatal(1, "FAIL rb_lane_tb: cannot write to %s", out_dir);
     load_params({case_dir, "/lane_params.txt"}, ok);
