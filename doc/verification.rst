@@ -1013,6 +1013,8 @@ test column names the check:
    * - ``lane:<case>``
      - the lane testbench on the case, then the comparison of its boundary files with the
        bit-true model
+   * - ``lane-sim:<case>``
+     - the same in the simulator, which starts every register without reset from unknown values
    * - ``case:<case>``
      - the top-level testbench on the case
    * - ``proof:<name>``
@@ -1060,3 +1062,24 @@ internal state of both copies agrees, which makes the proof inductive.
    unproven. The solver then gets the merged design, which has nothing left to prove, because its
    SMT back end does not read equivalence cells. A copy with mutant 2 applied instead leaves 32
    pairs unproven and fails.
+
+``rb_mut_aaf_eq`` (mutant 5)
+   The fault sets the read valid of the anti-alias filter at reset, which the design clears. The
+   proof matches signal by signal as for mutant 1, in a small environment that puts the filter
+   where the design puts it. The mutated flop is left unmatched, so the run must prove its reader
+   instead. The valid is read only together with the channel's enable, which the environment
+   takes from a flop that is cleared by the same reset, as in the register block. No channel is
+   therefore enabled in the first clock after reset, when the mutant's valid is still set. The
+   history macros are black boxes, and two of them are equal wherever all their inputs are proved
+   equal. A copy of the proof in which the enables come straight from the inputs leaves the
+   filter's read check unproven and fails.
+
+``rb_mut_snr_eq`` (mutant 13)
+   The SNR and soft-scale pipeline with the soft quantizer behind it, which is the only reader of
+   the scale's mantissa and shift once the header unit has stored them with the header result.
+   The fault changes the result only where the shift is exactly 0, and there it gives a mantissa
+   of 255 instead of the rounded one. The proof leaves the mantissa, its exponential, the shift
+   and the quantizer's registers unmatched and proves the soft value equal for every input, so
+   the exponential's table is checked to give a mantissa of at least 128. The soft value is then
+   7 for every nonzero input in both copies. A copy whose fault reaches shifts up to 5 leaves the
+   soft value unproven and fails.
