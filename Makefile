@@ -323,7 +323,7 @@ MUTANT_JOBS ?= 2
 # lane rows of kind lane-sim run in the simulator, from unknown values
 MUTANT_SIM_LANE = $(call SIM_RUN,$(LANE_LIST),rb_lane_tb,1)
 # Survivors that still wait for a new test, each in the README's known issues.
-MUTANT_KNOWN ?= 8,22,30
+MUTANT_KNOWN ?= 22,30
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --rows $(MUTANT_ROWS) --jobs $(MUTANT_JOBS) \

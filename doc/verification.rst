@@ -1074,6 +1074,11 @@ internal state of both copies agrees, which makes the proof inductive.
    equal. A copy of the proof in which the enables come straight from the inputs leaves the
    filter's read check unproven and fails.
 
+``rb_mut_det_eq`` (mutant 8)
+   The fault sets the detector's input valid at reset. The proof is that of mutant 5 with the
+   whole detector in place of the filter: the valid is read only where it meets the channel's
+   enable, which is clear in the first clock after reset. The detector's macros are black boxes.
+
 ``rb_mut_reg_eq`` (mutant 29)
    The fault sets the register block's ring start pulse at reset. The environment holds the
    register block and the record unit, which is the pulse's only reader, connected as in the
