@@ -1079,15 +1079,6 @@ internal state of both copies agrees, which makes the proof inductive.
    whole detector in place of the filter: the valid is read only where it meets the channel's
    enable, which is clear in the first clock after reset. The detector's macros are black boxes.
 
-``rb_mut_reg_eq`` (mutant 29)
-   The fault sets the register block's ring start pulse at reset. The environment holds the
-   register block and the record unit, which is the pulse's only reader, connected as in the
-   design. The proof matches signal by signal as for mutant 5, with the pulse left unmatched. A
-   start in the first clock after reset clears the ring's slot, producer index and failure
-   report, which still hold their reset values then, and no write can start or complete in that
-   clock because the ring is disabled and the AXI4 response channel is not yet ready. The
-   statistics macros are black boxes.
-
 ``rb_mut_snr_eq`` (mutant 13)
    The SNR and soft-scale pipeline with the soft quantizer behind it, which is the only reader of
    the scale's mantissa and shift once the header unit has stored them with the header result.
