@@ -45,7 +45,7 @@ SIM_CASES ?= one_burst_r12
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
 # simulator.
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
-	lane_reset lane_lock
+	lane_reset lane_lock lane_last_ticket
 LANE_SIM_CASES ?= $(LANE_CASES)
 KNOWN_FAIL ?= back_to_back noiseless_rates silence axi_error_restart punct_rates reconfig \
 	reserved_rate ring_stop_restart back_to_back_busy irq_coalesce crc_reprogram
@@ -345,13 +345,16 @@ $(FORMAL_BUILD)/%.result: FORCE
 # Apply each deliberate test bug of the mutant table to a copy and run its test there, or prove
 # the copy equal to the design. A build error, a crash or a time-out is no kill and fails the run.
 MUTANT_UNITS ?= all
+MUTANT_ROWS ?= all
 MUTANT_JOBS ?= 2
+# lane rows of kind lane-sim run in the simulator, from unknown values
+MUTANT_SIM_LANE = $(call SIM_RUN,$(LANE_LIST),rb_lane_tb,1)
 # Survivors that still wait for a new test, each in the README's known issues.
-MUTANT_KNOWN ?= 4,5,8,13,15,16,22,29,30
+MUTANT_KNOWN ?= 22,30
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) --build-jobs $(JOBS) \
-	  --known "$(MUTANT_KNOWN)"
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --rows $(MUTANT_ROWS) --jobs $(MUTANT_JOBS) \
+	  --build-jobs $(JOBS) --known "$(MUTANT_KNOWN)" --sim-lane "$(MUTANT_SIM_LANE)"
 
 # the equivalence proofs of the mutant table alone
 mutant-proofs:
