@@ -64,17 +64,22 @@ VL_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # The test builds count line and branch points of the design and the cover points, and each run
-# leaves its counts beside its result for make coverage. COVERAGE=0 builds without them.
+# leaves its counts beside its result for make coverage. COVERAGE=0 builds without them. Files
+# that the exclusions leave out whole get no points in the build.
 COVERAGE ?= 1
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_BUILD := $(BUILD)/coverage
+COV_CONFIG := $(COV_BUILD)/exclusions.vlt
 # VL_EXTRA adds options to the test builds.
 VL_EXTRA ?=
 ifeq ($(COVERAGE),1)
-VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA) --coverage-line --coverage-user dv/coverage/rb_cov.vlt
+VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA) --coverage-line --coverage-user dv/coverage/rb_cov.vlt \
+	$(COV_CONFIG)
+VL_TEST_DEPS := $(COV_CONFIG)
 VL_COV_RUN = +verilator+coverage+file+$(@:.result=.dat)
 else
 VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA)
+VL_TEST_DEPS :=
 VL_COV_RUN =
 endif
 # A run that stops in a fatal error writes no counts, so the known failures are left out.
@@ -177,7 +182,7 @@ test:
 test-runs: $(TEST_NAMES:%=$(RESULTS)/%.result)
 
 # top-level testbench, one Verilator build for every case
-$(TB_BIN): FORCE
+$(TB_BIN): $(VL_TEST_DEPS) FORCE
 	@echo "build rb_tb in Verilator"
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module rb_tb -f $(TB_LIST) --Mdir $(TB_BUILD) -o rb_tb \
@@ -194,7 +199,7 @@ $(RESULTS)/%.top-sim.result: $(TOP_CASE_BUILD)/%/expected.txt FORCE
 	$(call run_test,$*.top-sim,$(call SIM_RUN,$(TB_LIST),rb_tb,$(SEED)) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED),rb_tb)
 
 # unit testbenches
-$(UNIT_BUILD)/%/unit_tb: FORCE
+$(UNIT_BUILD)/%/unit_tb: $(VL_TEST_DEPS) FORCE
 	@echo "build $*_tb in Verilator"
 	@mkdir -p $(UNIT_BUILD)/$*
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module $*_tb -f dv/tb/unit/$*_tb.f --Mdir $(UNIT_BUILD)/$* -o unit_tb \
@@ -223,7 +228,7 @@ define run_lane
 	@echo "$$(cat $(RESULTS)/$(1).result) $(1)"
 endef
 
-$(LANE_BIN): FORCE
+$(LANE_BIN): $(VL_TEST_DEPS) FORCE
 	@echo "build rb_lane_tb in Verilator"
 	@mkdir -p $(LANE_BUILD)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module rb_lane_tb -f $(LANE_LIST) --Mdir $(LANE_BUILD) \
@@ -278,6 +283,10 @@ $(RESULTS)/load_alone.compare.result: $(RESULTS)/full_load.top-verilator.result 
 	       > $(RESULTS)/load_alone.compare.log 2>&1; then \
 	  echo PASS > $@; else echo FAIL > $@; fi
 	@echo "$$(cat $@) load_alone.compare"
+
+$(COV_CONFIG): $(COV_EXCLUSIONS) scripts/coverage.py
+	@mkdir -p $(COV_BUILD)
+	$(PYTHON) scripts/coverage.py --exclusions $(COV_EXCLUSIONS) --write-config $@
 
 # Merge the counts that the last make test left and report them by unit. It fails below 90% of
 # the design's lines or branches, or on a missed cover point outside COVER_KNOWN.

@@ -841,14 +841,17 @@ Coverage
 --------
 
 The Verilator builds of ``make test`` count the line and branch points of the design and every
-cover point, so ``make coverage`` runs no simulation. Each Verilator run of a unit testbench or a
-top-level case writes its counts beside its result (``build/test/<test>.dat``). ``make coverage``
-requires the counts of every test of ``make test`` that runs in Verilator, merges them with
-``verilator_coverage``, and prints a table of lines and branches by unit, followed by every cover
-point with its count. It fails when the design's lines or its branches fall below 90%, when a
-cover point outside ``COVER_KNOWN`` is missed, or when a test left no counts. A test that ends in
-``$fatal`` writes no counts, so a failing test also fails the target. ``COVERAGE=0`` builds the
-tests without counting.
+cover point, so each testbench is built once and ``make coverage`` runs no simulation. Each
+Verilator run of a unit testbench, a top-level case or a lane case writes its counts beside its
+result (``build/test/<test>.dat``). ``make coverage`` requires the counts of every such test of
+``make test``, merges them with ``verilator_coverage``, and prints a table of lines and branches
+by unit, followed by every cover point with its count. It fails when the design's lines or its
+branches fall below 90%, when a cover point outside ``COVER_KNOWN`` is missed, when a test left no
+counts, or when an exclusion matches nothing. ``COVERAGE=0`` builds the tests without counting.
+
+A run that ends in ``$fatal`` writes no counts. The cases of ``KNOWN_FAIL`` are therefore left
+out of the merge, and the target prints their names, so the figures come from passing runs alone.
+Any other test without counts fails the target.
 
 Only the files under ``rtl/`` are counted. The testbench and its checkers carry no line or branch
 points (``dv/coverage/rb_cov.vlt``), but their cover points are kept. A line is covered when a
@@ -859,9 +862,11 @@ in ``rtl/lane``, then ``rtl/dec``, ``rtl/par``, ``rtl/rec`` and ``rtl/reg``. The
 ``rb_top``, ``rb_lane`` and ``rtl/common``.
 
 Every exclusion is a line of ``dv/coverage/exclusions.txt``: a file pattern, optionally with a
-line or a range of lines, and its reason. The report names an exclusion that matches nothing.
-Uncovered lines and branches are listed in ``build/coverage/missed.txt``, and the annotated
-sources are written to ``build/coverage/annotated``.
+line or a range of lines, and its reason. An exclusion of whole files is also given to the
+builds, so those files carry no points at all, and it must name at least one file. An exclusion
+of lines must match a point. Uncovered lines and branches are listed in
+``build/coverage/missed.txt``, and the annotated sources are written to
+``build/coverage/annotated``.
 
 Formal proofs
 -------------

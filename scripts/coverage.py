@@ -54,6 +54,15 @@ def read_exclusions(path):
     return rules
 
 
+def write_config(rules, path):
+    """Write the whole-file exclusions as a Verilator configuration, so those files get no points."""
+    with open(path, "w") as handle:
+        handle.write("`verilator_config\n")
+        for rule in rules:
+            if rule["first"] is None:
+                handle.write('coverage_off -file "%s"\n' % rule["pattern"])
+
+
 def excluded(rules, path, lines):
     for rule in rules:
         if not fnmatch.fnmatch(path, rule["pattern"]):
@@ -100,12 +109,21 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--data", required=True, help="folder of the runs' .dat files")
-    parser.add_argument("--tests", required=True, help="test names that must have left a .dat file")
+    parser.add_argument("--data", help="folder of the runs' .dat files")
+    parser.add_argument("--tests", help="test names that must have left a .dat file")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
     parser.add_argument("--known-covers", default="", help="cover points allowed to miss")
+    parser.add_argument("--write-config", help="write the whole-file exclusions for the build and stop")
     args = parser.parse_args()
+
+    # exclusions for the instrumented builds
+    rules = read_exclusions(args.exclusions)
+    if args.write_config:
+        write_config(rules, args.write_config)
+        return 0
+    if not (args.data and args.tests and args.out):
+        parser.error("--data, --tests and --out are required for a report")
 
     # check that every test left its data
     tests = args.tests.split()
@@ -124,7 +142,6 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"),
                     "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
-    rules = read_exclusions(args.exclusions)
     line_hits = {}
     branches = {}
     covers = {}
@@ -153,9 +170,15 @@ def main():
             key = (unit, path, int(point.get("l", "0")), point.get("n"), point.get("o"))
             branches[key] = branches.get(key, 0) + point["count"]
 
+    # A whole-file exclusion leaves no points at all, so it must name at least one file.
+    stale = []
     for rule in rules:
-        if not rule["used"]:
-            print("coverage: exclusion %s matches no point" % rule["pattern"])
+        if rule["first"] is None and not glob.glob(rule["pattern"]):
+            stale.append(rule["pattern"])
+        elif rule["first"] is not None and not rule["used"]:
+            stale.append("%s:%d-%d" % (rule["pattern"], rule["first"], rule["last"]))
+    for pattern in stale:
+        print("coverage: exclusion %s matches nothing" % pattern)
 
     # table by unit
     names = []
@@ -218,7 +241,7 @@ def main():
         failed = True
 
     print()
-    verdict = line_pct >= LIMIT and branch_pct >= LIMIT and not failed and not empty_units
+    verdict = line_pct >= LIMIT and branch_pct >= LIMIT and not failed and not empty_units and not stale
     print("coverage: lines %.1f%%, branches %.1f%% (limit %.0f%%), %s" % (
         line_pct, branch_pct, LIMIT, "PASS" if verdict else "FAIL"))
     return 0 if verdict else 1
