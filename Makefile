@@ -293,8 +293,14 @@ $(COV_CONFIG): $(COV_EXCLUSIONS) scripts/coverage.py
 coverage:
 	@echo "coverage: line, branch and cover points of the last make test"
 	@echo "coverage: leaves out the known failures $(KNOWN_FAIL)"
+	@for entry in $(COVER_KNOWN); do \
+	  if ! sed -n '/^Known issues$$/,$$p' README.rst | grep -qF -- "$$entry"; then \
+	    echo "COVER_KNOWN entry $$entry is not in the README's known issues"; exit 1; \
+	  fi; \
+	done
 	$(PYTHON) scripts/coverage.py --data $(RESULTS) --tests "$(COV_TESTS)" \
-	  --exclusions $(COV_EXCLUSIONS) --out $(COV_BUILD) --known-covers "$(COVER_KNOWN)"
+	  --exclusions $(COV_EXCLUSIONS) --out $(COV_BUILD) --known-covers "$(COVER_KNOWN)" \
+	  --plan doc/verification.rst
 
 # Prove the decoder scheduler at four channels, then reach its cover points. sby exits
 # non-zero on a failed or undecided proof.

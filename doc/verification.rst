@@ -845,9 +845,13 @@ cover point, so each testbench is built once and ``make coverage`` runs no simul
 Verilator run of a unit testbench, a top-level case or a lane case writes its counts beside its
 result (``build/test/<test>.dat``). ``make coverage`` requires the counts of every such test of
 ``make test``, merges them with ``verilator_coverage``, and prints a table of lines and branches
-by unit, followed by every cover point with its count. It fails when the design's lines or its
-branches fall below 90%, when a cover point outside ``COVER_KNOWN`` is missed, when a test left no
-counts, or when an exclusion matches nothing. ``COVERAGE=0`` builds the tests without counting.
+by unit. It then prints the cover points of the table under Cover points, read from this
+document, and after them the other cover points of the checkers, each with its count summed over
+instances and tests. It fails when the design's lines or its branches fall below 90%, when a
+cover point outside ``COVER_KNOWN`` is missed, when a cover point of the table is not in the
+counts, when a test left no counts, or when an exclusion matches nothing. Each entry of
+``COVER_KNOWN`` must also be in the README's known issues. ``COVERAGE=0`` builds the tests
+without counting.
 
 A run that ends in ``$fatal`` writes no counts. The cases of ``KNOWN_FAIL`` are therefore left
 out of the merge, and the target prints their names, so the figures come from passing runs alone.

@@ -103,6 +103,19 @@ def span(text, line):
     return lines
 
 
+def plan_covers(path):
+    """Cover points named in the test plan's cover point table: module.point or a whole module."""
+    with open(path) as handle:
+        text = handle.read()
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=]{4,}\n)", text, re.M | re.S)
+    if not match:
+        sys.exit("coverage: %s has no cover point section" % path)
+    names = re.findall(r"^\s+- ``(rb_\w+(?:\.\w+)?)``", match.group(1), re.M)
+    if not names:
+        sys.exit("coverage: the cover point table of %s names no cover point" % path)
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -114,6 +127,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out")
     parser.add_argument("--known-covers", default="", help="cover points allowed to miss")
+    parser.add_argument("--plan", help="test plan whose cover point table must be found in the data")
     parser.add_argument("--write-config", help="write the whole-file exclusions for the build and stop")
     args = parser.parse_args()
 
@@ -222,20 +236,31 @@ def main():
     if empty_units:
         print("coverage: no test reached %s" % ", ".join(empty_units))
 
-    # cover points
+    # cover points, those of the test plan first
     known = set(args.known_covers.split())
-    print()
-    print("cover points: %d of %d hit" % (sum(1 for v in covers.values() if v), len(covers)))
+    planned = set()
     failed = False
-    for name in sorted(covers):
-        short = name
-        if covers[name]:
-            print("  hit    %8d  %s" % (covers[name], short))
-        elif any(fnmatch.fnmatch(short, k) or fnmatch.fnmatch(name, k) for k in known):
-            print("  missed %8s  %s (known issue)" % ("", short))
-        else:
-            print("  missed %8s  %s" % ("", short))
+    for entry in plan_covers(args.plan) if args.plan else []:
+        found = [n for n in covers if n == entry or n.startswith(entry + ".")]
+        if not found:
+            print("coverage: test plan cover point %s is not in the data" % entry)
             failed = True
+        planned.update(found)
+    for title, names in (("test plan cover points", sorted(planned)),
+                         ("other cover points of the checkers", sorted(set(covers) - planned))):
+        print()
+        print("%s: %d of %d hit" % (title, sum(1 for n in names if covers[n]), len(names)))
+        for name in names:
+            if covers[name]:
+                print("  hit    %8d  %s" % (covers[name], name))
+            elif any(fnmatch.fnmatch(name, k) for k in known):
+                print("  missed %8s  %s (known issue)" % ("", name))
+            else:
+                print("  missed %8s  %s" % ("", name))
+                failed = True
+    unused = [k for k in known if not any(fnmatch.fnmatch(n, k) and not covers[n] for n in covers)]
+    for entry in unused:
+        print("coverage: COVER_KNOWN entry %s is hit or not in the data" % entry)
     if not covers:
         print("coverage: no cover points in the data")
         failed = True
