@@ -39,7 +39,7 @@ TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 re
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
 	crc_alarm back_to_back_busy crc_reprogram reset_busy_ports irq_coalesce \
-	noiseless_rates silence
+	noiseless_rates silence message_counts
 SIM_CASES ?= one_burst_r12
 
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
@@ -59,8 +59,10 @@ LOAD_NAMES := $(LOAD_CASES:%=%.top-verilator) load_alone.compare
 UNIT_LISTS := $(sort $(wildcard dv/tb/unit/*_tb.f))
 UNITS := $(patsubst dv/tb/unit/%_tb.f,%,$(UNIT_LISTS))
 
+# Compile the testbench models at -O1: at the default -Os the instrumented top-level testbench
+# spends several times as long in the C++ compiler.
 VL_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
-	--x-assign unique --x-initial unique -j $(JOBS)
+	--x-assign unique --x-initial unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # The test builds count line and branch points of the design and the cover points, and each run

@@ -790,6 +790,10 @@ target, and must be listed in the README's known issues.
        corrupted CRC, carrier offsets of ±1% and clock offsets of ±100 ppm of alternating sign
      - bit-exact records with every model field, ``BIT_ERRORS`` 0 and the other statistics
        counters of every channel
+   * - ``message_counts``
+     - bursts of five, six and seven messages at rates 1/2, 2/3 and 3/4 on six channels of both
+       lanes at 4 Msym/s, Es/N0 13 dB
+     - bit-exact records, statistics counters
    * - ``silence``
      - input samples of exactly zero before, between and after bursts, on noiseless channels at
        4 and 1 Msym/s and on channels at 2.5 and 1.40625 Msym/s with noise only over each burst,
