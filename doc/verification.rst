@@ -738,6 +738,9 @@ target, and must be listed in the README's known issues.
      - ``RING_FAIL``, ``RING_PROD``, ``STATUS`` and ``AXI_ERR`` at the stop, reservations
        cleared, no record of a cut burst after the restart, ``DROPPED`` per burst, later bursts
        decode
+   * - ``axi_error_noisy``
+     - ``axi_error_restart`` at Es/N0 13 dB, so that the record checker leaves out the SNR field
+     - as ``axi_error_restart``
    * - ``ring_stop_restart``
      - ring stopped by its enable bit with six channels writing, idle, reprogrammed and enabled
      - as ``axi_error_restart`` without the error
