@@ -744,6 +744,10 @@ target, and must be listed in the README's known issues.
    * - ``ring_stop_restart``
      - ring stopped by its enable bit with six channels writing, idle, reprogrammed and enabled
      - as ``axi_error_restart`` without the error
+   * - ``ring_stop_noisy``, ``reconfig_noisy``, ``irq_coalesce_noisy``
+     - ``ring_stop_restart``, ``reconfig`` and ``irq_coalesce`` at Es/N0 13 dB, so that the record
+       checker leaves out the SNR field
+     - as the noiseless case
    * - ``reset_traffic``
      - reset of the block and the memory while records are written, on ten channels with 25%
        write backpressure, early lane samples and APB access in the first clock after each
