@@ -39,7 +39,8 @@ TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 re
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
 	crc_alarm back_to_back_busy crc_reprogram reset_busy_ports irq_coalesce \
-	noiseless_rates silence
+	noiseless_rates silence message_counts axi_error_noisy ring_stop_noisy reconfig_noisy \
+	irq_coalesce_noisy
 SIM_CASES ?= one_burst_r12
 
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
@@ -59,22 +60,29 @@ LOAD_NAMES := $(LOAD_CASES:%=%.top-verilator) load_alone.compare
 UNIT_LISTS := $(sort $(wildcard dv/tb/unit/*_tb.f))
 UNITS := $(patsubst dv/tb/unit/%_tb.f,%,$(UNIT_LISTS))
 
+# Compile the testbench models at -O1: at the default -Os the instrumented top-level testbench
+# spends several times as long in the C++ compiler.
 VL_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
-	--x-assign unique --x-initial unique -j $(JOBS)
+	--x-assign unique --x-initial unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # The test builds count line and branch points of the design and the cover points, and each run
-# leaves its counts beside its result for make coverage. COVERAGE=0 builds without them.
+# leaves its counts beside its result for make coverage. COVERAGE=0 builds without them. Files
+# that the exclusions leave out whole get no points in the build.
 COVERAGE ?= 1
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_BUILD := $(BUILD)/coverage
+COV_CONFIG := $(COV_BUILD)/exclusions.vlt
 # VL_EXTRA adds options to the test builds.
 VL_EXTRA ?=
 ifeq ($(COVERAGE),1)
-VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA) --coverage-line --coverage-user dv/coverage/rb_cov.vlt
+VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA) --coverage-line --coverage-user dv/coverage/rb_cov.vlt \
+	$(COV_CONFIG)
+VL_TEST_DEPS := $(COV_CONFIG)
 VL_COV_RUN = +verilator+coverage+file+$(@:.result=.dat)
 else
 VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA)
+VL_TEST_DEPS :=
 VL_COV_RUN =
 endif
 # A run that stops in a fatal error writes no counts, so the known failures are left out.
@@ -177,7 +185,7 @@ test:
 test-runs: $(TEST_NAMES:%=$(RESULTS)/%.result)
 
 # top-level testbench, one Verilator build for every case
-$(TB_BIN): FORCE
+$(TB_BIN): $(VL_TEST_DEPS) FORCE
 	@echo "build rb_tb in Verilator"
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module rb_tb -f $(TB_LIST) --Mdir $(TB_BUILD) -o rb_tb \
@@ -201,7 +209,7 @@ $(RESULTS)/%.top-sim.result: $(TOP_CASE_BUILD)/%/expected.txt FORCE
 	@grep -qx PASS $<
 
 # unit testbenches
-$(UNIT_BUILD)/%/unit_tb: FORCE
+$(UNIT_BUILD)/%/unit_tb: $(VL_TEST_DEPS) FORCE
 	@echo "build $*_tb in Verilator"
 	@mkdir -p $(UNIT_BUILD)/$*
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module $*_tb -f dv/tb/unit/$*_tb.f --Mdir $(UNIT_BUILD)/$* -o unit_tb \
@@ -230,7 +238,7 @@ define run_lane
 	@echo "$$(cat $(RESULTS)/$(1).result) $(1)"
 endef
 
-$(LANE_BIN): FORCE
+$(LANE_BIN): $(VL_TEST_DEPS) FORCE
 	@echo "build rb_lane_tb in Verilator"
 	@mkdir -p $(LANE_BUILD)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module rb_lane_tb -f $(LANE_LIST) --Mdir $(LANE_BUILD) \
@@ -286,13 +294,23 @@ $(RESULTS)/load_alone.compare.result: $(RESULTS)/full_load.top-verilator.result 
 	  echo PASS > $@; else echo FAIL > $@; fi
 	@echo "$$(cat $@) load_alone.compare"
 
+$(COV_CONFIG): $(COV_EXCLUSIONS) scripts/coverage.py
+	@mkdir -p $(COV_BUILD)
+	$(PYTHON) scripts/coverage.py --exclusions $(COV_EXCLUSIONS) --write-config $@
+
 # Merge the counts that the last make test left and report them by unit. It fails below 90% of
 # the design's lines or branches, or on a missed cover point outside COVER_KNOWN.
 coverage:
 	@echo "coverage: line, branch and cover points of the last make test"
 	@echo "coverage: leaves out the known failures $(KNOWN_FAIL)"
+	@for entry in $(COVER_KNOWN); do \
+	  if ! sed -n '/^Known issues$$/,$$p' README.rst | grep -qF -- "$$entry"; then \
+	    echo "COVER_KNOWN entry $$entry is not in the README's known issues"; exit 1; \
+	  fi; \
+	done
 	$(PYTHON) scripts/coverage.py --data $(RESULTS) --tests "$(COV_TESTS)" \
-	  --exclusions $(COV_EXCLUSIONS) --out $(COV_BUILD) --known-covers "$(COVER_KNOWN)"
+	  --exclusions $(COV_EXCLUSIONS) --out $(COV_BUILD) --known-covers "$(COVER_KNOWN)" \
+	  --plan doc/verification.rst
 
 # Prove the decoder scheduler and the records unit at small sizes, and reach their cover points.
 FORMAL_BUILD := $(BUILD)/formal

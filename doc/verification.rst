@@ -748,9 +748,16 @@ target, and must be listed in the README's known issues.
      - ``RING_FAIL``, ``RING_PROD``, ``STATUS`` and ``AXI_ERR`` at the stop, reservations
        cleared, no record of a cut burst after the restart, ``DROPPED`` per burst, later bursts
        decode
+   * - ``axi_error_noisy``
+     - ``axi_error_restart`` at Es/N0 13 dB, so that the record checker leaves out the SNR field
+     - as ``axi_error_restart``
    * - ``ring_stop_restart``
      - ring stopped by its enable bit with six channels writing, idle, reprogrammed and enabled
      - as ``axi_error_restart`` without the error
+   * - ``ring_stop_noisy``, ``reconfig_noisy``, ``irq_coalesce_noisy``
+     - ``ring_stop_restart``, ``reconfig`` and ``irq_coalesce`` at Es/N0 13 dB, so that the record
+       checker leaves out the SNR field
+     - as the noiseless case
    * - ``reset_traffic``
      - reset of the block and the memory while records are written, on ten channels with 25%
        write backpressure, early lane samples and APB access in the first clock after each
@@ -802,6 +809,10 @@ target, and must be listed in the README's known issues.
        corrupted CRC, carrier offsets of ±1% and clock offsets of ±100 ppm of alternating sign
      - bit-exact records with every model field, ``BIT_ERRORS`` 0 and the other statistics
        counters of every channel
+   * - ``message_counts``
+     - bursts of five, six and seven messages at rates 1/2, 2/3 and 3/4 on six channels of both
+       lanes at 4 Msym/s, Es/N0 13 dB
+     - bit-exact records, statistics counters
    * - ``silence``
      - input samples of exactly zero before, between and after bursts, on noiseless channels at
        4 and 1 Msym/s and on channels at 2.5 and 1.40625 Msym/s with noise only over each burst,
@@ -853,14 +864,21 @@ Coverage
 --------
 
 The Verilator builds of ``make test`` count the line and branch points of the design and every
-cover point, so ``make coverage`` runs no simulation. Each Verilator run of a unit testbench or a
-top-level case writes its counts beside its result (``build/test/<test>.dat``). ``make coverage``
-requires the counts of every test of ``make test`` that runs in Verilator, merges them with
-``verilator_coverage``, and prints a table of lines and branches by unit, followed by every cover
-point with its count. It fails when the design's lines or its branches fall below 90%, when a
-cover point outside ``COVER_KNOWN`` is missed, or when a test left no counts. A test that ends in
-``$fatal`` writes no counts, so a failing test also fails the target. ``COVERAGE=0`` builds the
-tests without counting.
+cover point, so each testbench is built once and ``make coverage`` runs no simulation. Each
+Verilator run of a unit testbench, a top-level case or a lane case writes its counts beside its
+result (``build/test/<test>.dat``). ``make coverage`` requires the counts of every such test of
+``make test``, merges them with ``verilator_coverage``, and prints a table of lines and branches
+by unit. It then prints the cover points of the table under Cover points, read from this
+document, and after them the other cover points of the checkers, each with its count summed over
+instances and tests. It fails when the design's lines or its branches fall below 90%, when a
+cover point outside ``COVER_KNOWN`` is missed, when a cover point of the table is not in the
+counts, when a test left no counts, or when an exclusion matches nothing. Each entry of
+``COVER_KNOWN`` must also be in the README's known issues. ``COVERAGE=0`` builds the tests
+without counting.
+
+A run that ends in ``$fatal`` writes no counts. The cases of ``KNOWN_FAIL`` are therefore left
+out of the merge, and the target prints their names, so the figures come from passing runs alone.
+Any other test without counts fails the target.
 
 Only the files under ``rtl/`` are counted. The testbench and its checkers carry no line or branch
 points (``dv/coverage/rb_cov.vlt``), but their cover points are kept. A line is covered when a
@@ -871,9 +889,11 @@ in ``rtl/lane``, then ``rtl/dec``, ``rtl/par``, ``rtl/rec`` and ``rtl/reg``. The
 ``rb_top``, ``rb_lane`` and ``rtl/common``.
 
 Every exclusion is a line of ``dv/coverage/exclusions.txt``: a file pattern, optionally with a
-line or a range of lines, and its reason. The report names an exclusion that matches nothing.
-Uncovered lines and branches are listed in ``build/coverage/missed.txt``, and the annotated
-sources are written to ``build/coverage/annotated``.
+line or a range of lines, and its reason. An exclusion of whole files is also given to the
+builds, so those files carry no points at all, and it must name at least one file. An exclusion
+of lines must match a point. Uncovered lines and branches are listed in
+``build/coverage/missed.txt``, and the annotated sources are written to
+``build/coverage/annotated``.
 
 Formal proofs
 -------------

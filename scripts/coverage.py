@@ -54,6 +54,15 @@ def read_exclusions(path):
     return rules
 
 
+def write_config(rules, path):
+    """Write the whole-file exclusions as a Verilator configuration, so those files get no points."""
+    with open(path, "w") as handle:
+        handle.write("`verilator_config\n")
+        for rule in rules:
+            if rule["first"] is None:
+                handle.write('coverage_off -file "%s"\n' % rule["pattern"])
+
+
 def excluded(rules, path, lines):
     for rule in rules:
         if not fnmatch.fnmatch(path, rule["pattern"]):
@@ -94,18 +103,41 @@ def span(text, line):
     return lines
 
 
+def plan_covers(path):
+    """Cover points named in the test plan's cover point table: module.point or a whole module."""
+    with open(path) as handle:
+        text = handle.read()
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=]{4,}\n)", text, re.M | re.S)
+    if not match:
+        sys.exit("coverage: %s has no cover point section" % path)
+    names = re.findall(r"^\s+- ``(rb_\w+(?:\.\w+)?)``", match.group(1), re.M)
+    if not names:
+        sys.exit("coverage: the cover point table of %s names no cover point" % path)
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--data", required=True, help="folder of the runs' .dat files")
-    parser.add_argument("--tests", required=True, help="test names that must have left a .dat file")
+    parser.add_argument("--data", help="folder of the runs' .dat files")
+    parser.add_argument("--tests", help="test names that must have left a .dat file")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
     parser.add_argument("--known-covers", default="", help="cover points allowed to miss")
+    parser.add_argument("--plan", help="test plan whose cover point table must be found in the data")
+    parser.add_argument("--write-config", help="write the whole-file exclusions for the build and stop")
     args = parser.parse_args()
+
+    # exclusions for the instrumented builds
+    rules = read_exclusions(args.exclusions)
+    if args.write_config:
+        write_config(rules, args.write_config)
+        return 0
+    if not (args.data and args.tests and args.out):
+        parser.error("--data, --tests and --out are required for a report")
 
     # check that every test left its data
     tests = args.tests.split()
@@ -124,7 +156,6 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"),
                     "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
-    rules = read_exclusions(args.exclusions)
     line_hits = {}
     branches = {}
     covers = {}
@@ -153,9 +184,15 @@ def main():
             key = (unit, path, int(point.get("l", "0")), point.get("n"), point.get("o"))
             branches[key] = branches.get(key, 0) + point["count"]
 
+    # A whole-file exclusion leaves no points at all, so it must name at least one file.
+    stale = []
     for rule in rules:
-        if not rule["used"]:
-            print("coverage: exclusion %s matches no point" % rule["pattern"])
+        if rule["first"] is None and not glob.glob(rule["pattern"]):
+            stale.append(rule["pattern"])
+        elif rule["first"] is not None and not rule["used"]:
+            stale.append("%s:%d-%d" % (rule["pattern"], rule["first"], rule["last"]))
+    for pattern in stale:
+        print("coverage: exclusion %s matches nothing" % pattern)
 
     # table by unit
     names = []
@@ -199,26 +236,37 @@ def main():
     if empty_units:
         print("coverage: no test reached %s" % ", ".join(empty_units))
 
-    # cover points
+    # cover points, those of the test plan first
     known = set(args.known_covers.split())
-    print()
-    print("cover points: %d of %d hit" % (sum(1 for v in covers.values() if v), len(covers)))
+    planned = set()
     failed = False
-    for name in sorted(covers):
-        short = name
-        if covers[name]:
-            print("  hit    %8d  %s" % (covers[name], short))
-        elif any(fnmatch.fnmatch(short, k) or fnmatch.fnmatch(name, k) for k in known):
-            print("  missed %8s  %s (known issue)" % ("", short))
-        else:
-            print("  missed %8s  %s" % ("", short))
+    for entry in plan_covers(args.plan) if args.plan else []:
+        found = [n for n in covers if n == entry or n.startswith(entry + ".")]
+        if not found:
+            print("coverage: test plan cover point %s is not in the data" % entry)
             failed = True
+        planned.update(found)
+    for title, names in (("test plan cover points", sorted(planned)),
+                         ("other cover points of the checkers", sorted(set(covers) - planned))):
+        print()
+        print("%s: %d of %d hit" % (title, sum(1 for n in names if covers[n]), len(names)))
+        for name in names:
+            if covers[name]:
+                print("  hit    %8d  %s" % (covers[name], name))
+            elif any(fnmatch.fnmatch(name, k) for k in known):
+                print("  missed %8s  %s (known issue)" % ("", name))
+            else:
+                print("  missed %8s  %s" % ("", name))
+                failed = True
+    unused = [k for k in known if not any(fnmatch.fnmatch(n, k) and not covers[n] for n in covers)]
+    for entry in unused:
+        print("coverage: COVER_KNOWN entry %s is hit or not in the data" % entry)
     if not covers:
         print("coverage: no cover points in the data")
         failed = True
 
     print()
-    verdict = line_pct >= LIMIT and branch_pct >= LIMIT and not failed and not empty_units
+    verdict = line_pct >= LIMIT and branch_pct >= LIMIT and not failed and not empty_units and not stale
     print("coverage: lines %.1f%%, branches %.1f%% (limit %.0f%%), %s" % (
         line_pct, branch_pct, LIMIT, "PASS" if verdict else "FAIL"))
     return 0 if verdict else 1
