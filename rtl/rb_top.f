@@ -41,6 +41,7 @@ rtl/dec/rb_dec_best4.v
 rtl/dec/rb_dec_acs.v
 rtl/dec/rb_dec_trace.v
 rtl/dec/rb_dec_out.v
+rtl/dec/rb_dec_flight.v
 rtl/dec/rb_dec.v
 rtl/par/rb_par_crc.v
 rtl/par/rb_par_enc.v

@@ -48,123 +48,97 @@ module rb_dec (
   `include "rb_defs.vh"
 
   localparam IDX_W = 3;
-  localparam ITEMS = 8;
   localparam PEND_W = 9;
-  localparam [RB_BUF_PTR_W-1:0] FREE_FULL = RB_CHUNK;
-  localparam [RB_BUF_PTR_W-1:0] FREE_FINAL = RB_CHUNK + RB_TAIL + 2;
 
   // scheduler issue
-  wire                           sc_issue;
-  wire                           sc_marker;
-  wire    [         RB_CH_W-1:0] sc_ch;
-  wire    [        RB_TAG_W-1:0] sc_tag;
-  wire    [    RB_MSG_IDX_W-1:0] sc_k;
-  wire                           sc_final;
-  wire    [    RB_BUF_PTR_W-1:0] sc_start;
-  wire    [    RB_BUF_PTR_W-1:0] sc_resume;
-  wire                           sc_nofree;
-  wire    [       RB_NUM_CH-1:0] sc_busy;
+  wire                        sc_issue;
+  wire                        sc_marker;
+  wire [         RB_CH_W-1:0] sc_ch;
+  wire [        RB_TAG_W-1:0] sc_tag;
+  wire [    RB_MSG_IDX_W-1:0] sc_k;
+  wire                        sc_final;
+  wire [    RB_BUF_PTR_W-1:0] sc_start;
+  wire [    RB_BUF_PTR_W-1:0] sc_resume;
+  wire                        sc_nofree;
+  wire [       RB_NUM_CH-1:0] sc_busy;
   // Status read only by the bound checker and the testbench.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                           sc_tk_pop;
-  wire    [         RB_CH_W-1:0] sc_tk_pop_ch;
-  wire    [RB_NUM_CH*PEND_W-1:0] sc_pend;
-  wire    [                 7:0] sc_end_count;
-  wire    [                 8:0] sc_fill_count;
-  wire                           sc_tk_lost;
-  wire                           sc_bd_lost;
-  wire                           ac_wait_bank;
+  wire                        sc_tk_pop;
+  wire [         RB_CH_W-1:0] sc_tk_pop_ch;
+  wire [RB_NUM_CH*PEND_W-1:0] sc_pend;
+  wire [                 7:0] sc_end_count;
+  wire [                 8:0] sc_fill_count;
+  wire                        sc_tk_lost;
+  wire                        sc_bd_lost;
+  wire                        ac_wait_bank;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                           sc_chunk_ready;
-  wire                           sc_marker_ready;
-
-  // items in flight, oldest at the head
-  reg     [           ITEMS-1:0] it_marker_q;
-  reg     [           ITEMS-1:0] it_final_q;
-  reg     [           ITEMS-1:0] it_nofree_q;
-  reg     [           ITEMS-1:0] it_killed_q;
-  reg     [           ITEMS-1:0] it_done_q;
-  reg     [           ITEMS-1:0] it_saved_q;
-  reg     [         RB_CH_W-1:0] it_ch_q         [0:ITEMS-1];
-  reg     [        RB_TAG_W-1:0] it_tag_q        [0:ITEMS-1];
-  reg     [    RB_MSG_IDX_W-1:0] it_k_q          [0:ITEMS-1];
-  reg     [    RB_BUF_PTR_W-1:0] it_base_q       [0:ITEMS-1];
-  reg     [    RB_BUF_PTR_W-1:0] it_resume_q     [0:ITEMS-1];
-  reg     [                 5:0] it_best_q       [0:ITEMS-1];
-  reg     [             IDX_W:0] head_q;
-  reg     [             IDX_W:0] trace_ptr_q;
-  reg     [             IDX_W:0] acs_ptr_q;
-  reg     [             IDX_W:0] fetch_ptr_q;
-  reg     [             IDX_W:0] tail_q;
-  wire    [             IDX_W:0] count;
-  wire    [             IDX_W:0] fetch_age;
-  wire    [           IDX_W-1:0] head_idx;
-  wire    [           IDX_W-1:0] trace_idx;
-  wire    [           IDX_W-1:0] acs_idx;
-  wire    [           IDX_W-1:0] fetch_idx;
-  wire    [           IDX_W-1:0] tail_idx;
-  reg     [           ITEMS-1:0] it_valid;
-  reg     [           ITEMS-1:0] it_older;
-  reg     [       RB_NUM_CH-1:0] it_busy;
+  wire                        sc_chunk_ready;
+  wire                        sc_marker_ready;
 
   // fetch stage
-  wire                           fe_item;
-  wire                           fe_hazard;
-  wire                           fe_start;
-  wire                           fe_active;
-  wire                           fe_done;
-  wire    [    RB_BUF_PTR_W-1:0] fe_free_ptr;
-  wire                           fe_free_en;
-  wire                           pf_req;
-  wire                           pf_first;
-  wire                           pf_busy;
-  wire                           sw_valid;
-  wire    [                31:0] sw_data;
-  wire                           sw_pop;
+  wire                        fe_start;
+  wire                        fe_marker;
+  wire [         RB_CH_W-1:0] fe_ch;
+  wire [   RB_BUF_ADDR_W-3:0] fe_word;
+  wire                        fe_final;
+  wire                        fe_kill;
+  wire                        fe_active;
+  wire                        fe_done;
+  wire [    RB_BUF_PTR_W-1:0] fe_free_ptr;
+  wire                        fe_free_en;
+  wire                        pf_req;
+  wire                        pf_first;
+  wire [           IDX_W-1:0] pf_idx;
+  wire                        pf_busy;
+  wire                        sw_valid;
+  wire [                31:0] sw_data;
+  wire                        sw_pop;
 
   // ACS stage
-  wire                           ac_valid;
-  wire                           ac_take;
-  wire                           ac_bank;
-  wire    [                 1:0] bank_free;
-  reg     [                 1:0] sv_busy_q;
-  reg     [                 1:0] hd_busy_q;
-  wire                           sv_we_even;
-  wire                           sv_we_odd;
-  wire    [                 8:0] sv_addr;
-  wire    [                63:0] sv_data;
-  wire                           hd_we;
-  wire    [                 5:0] hd_addr;
-  wire    [                31:0] hd_data;
-  wire                           ac_saved;
-  wire    [           IDX_W-1:0] ac_saved_idx;
-  wire                           ac_done;
-  wire    [           IDX_W-1:0] ac_done_idx;
-  wire    [                 5:0] ac_best;
-  wire                           acs_skip;
-  wire    [             IDX_W:0] fetch_lead;
+  wire                        ac_valid;
+  wire                        ac_final;
+  wire [         RB_CH_W-1:0] ac_ch;
+  wire [           IDX_W-1:0] ac_idx;
+  wire                        ac_take;
+  wire                        ac_bank;
+  wire [                 1:0] bank_free;
+  wire                        sv_we_even;
+  wire                        sv_we_odd;
+  wire [                 8:0] sv_addr;
+  wire [                63:0] sv_data;
+  wire                        hd_we;
+  wire [                 5:0] hd_addr;
+  wire [                31:0] hd_data;
+  wire                        ac_saved;
+  wire [           IDX_W-1:0] ac_saved_idx;
+  wire                        ac_done;
+  wire [           IDX_W-1:0] ac_done_idx;
+  wire [                 5:0] ac_best;
 
   // traceback stage
-  reg                            tb_bank_q;
-  wire                           tb_start;
-  wire                           tb_busy;
-  wire                           tb_release;
-  wire                           tb_release_bank;
-  wire                           tb_full;
-  wire    [               255:0] tb_bits;
-  wire                           tb_take;
-  wire                           trace_skip;
+  wire                        tb_start;
+  wire                        tb_final;
+  wire                        tb_bank;
+  wire [                 5:0] tb_best;
+  wire                        tb_busy;
+  wire                        tb_release;
+  wire                        tb_release_bank;
+  wire                        tb_full;
+  wire [               255:0] tb_bits;
+  wire                        tb_take;
 
   // output stage
-  wire                           ot_valid;
-  wire                           ot_retire;
-  wire                           ot_release;
-  wire                           ot_release_bank;
-  wire    [       RB_NUM_CH-1:0] ot_busy;
-
-  wire    [           ITEMS-1:0] hazard;
-  integer                        e;
-  genvar h;
+  wire                        ot_valid;
+  wire                        ot_marker;
+  wire                        ot_killed;
+  wire                        ot_final;
+  wire [         RB_CH_W-1:0] ot_ch;
+  wire [        RB_TAG_W-1:0] ot_tag;
+  wire [    RB_MSG_IDX_W-1:0] ot_k;
+  wire                        ot_retire;
+  wire                        ot_release;
+  wire                        ot_release_bank;
+  wire [       RB_NUM_CH-1:0] ot_busy;
 
   // scheduler
   rb_dec_sched #(
@@ -216,133 +190,84 @@ module rb_dec (
       .sc_bd_lost_o     (sc_bd_lost)
   );
 
-  // issue a chunk only when the reader has nothing waiting, so the scheduler decides late
-  assign count = tail_q - head_q;
-  assign sc_marker_ready = (count != ITEMS);
-  assign sc_chunk_ready = (count != ITEMS) && (fetch_ptr_q == tail_q);
+  // items in flight and their hazard checks
+  rb_dec_flight #(
+      .IDX_W(IDX_W)
+  ) u_flight (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rg_ch_enable_i   (rg_ch_enable_i),
+      .sc_issue_i       (sc_issue),
+      .sc_marker_i      (sc_marker),
+      .sc_ch_i          (sc_ch),
+      .sc_tag_i         (sc_tag),
+      .sc_k_i           (sc_k),
+      .sc_final_i       (sc_final),
+      .sc_start_i       (sc_start),
+      .sc_resume_i      (sc_resume),
+      .sc_nofree_i      (sc_nofree),
+      .sc_chunk_ready_o (sc_chunk_ready),
+      .sc_marker_ready_o(sc_marker_ready),
+      .fe_active_i      (fe_active),
+      .fe_done_i        (fe_done),
+      .pf_busy_i        (pf_busy),
+      .fe_start_o       (fe_start),
+      .fe_marker_o      (fe_marker),
+      .fe_ch_o          (fe_ch),
+      .fe_word_o        (fe_word),
+      .fe_final_o       (fe_final),
+      .fe_kill_o        (fe_kill),
+      .fe_free_en_o     (fe_free_en),
+      .fe_free_ptr_o    (fe_free_ptr),
+      .pf_req_o         (pf_req),
+      .pf_first_o       (pf_first),
+      .pf_idx_o         (pf_idx),
+      .ac_take_i        (ac_take),
+      .ac_bank_i        (ac_bank),
+      .ac_saved_i       (ac_saved),
+      .ac_saved_idx_i   (ac_saved_idx),
+      .ac_done_i        (ac_done),
+      .ac_done_idx_i    (ac_done_idx),
+      .ac_best_i        (ac_best),
+      .ac_valid_o       (ac_valid),
+      .ac_final_o       (ac_final),
+      .ac_ch_o          (ac_ch),
+      .ac_idx_o         (ac_idx),
+      .ac_bank_free_o   (bank_free),
+      .tb_busy_i        (tb_busy),
+      .tb_full_i        (tb_full),
+      .tb_release_i     (tb_release),
+      .tb_release_bank_i(tb_release_bank),
+      .tb_start_o       (tb_start),
+      .tb_final_o       (tb_final),
+      .tb_bank_o        (tb_bank),
+      .tb_best_o        (tb_best),
+      .ot_retire_i      (ot_retire),
+      .ot_release_i     (ot_release),
+      .ot_release_bank_i(ot_release_bank),
+      .ot_valid_o       (ot_valid),
+      .ot_marker_o      (ot_marker),
+      .ot_killed_o      (ot_killed),
+      .ot_final_o       (ot_final),
+      .ot_ch_o          (ot_ch),
+      .ot_tag_o         (ot_tag),
+      .ot_k_o           (ot_k),
+      .sc_busy_i        (sc_busy),
+      .ot_busy_i        (ot_busy),
+      .dc_busy_o        (dc_busy_o)
+  );
 
-  assign head_idx = head_q[IDX_W-1:0];
-  assign trace_idx = trace_ptr_q[IDX_W-1:0];
-  assign acs_idx = acs_ptr_q[IDX_W-1:0];
-  assign fetch_idx = fetch_ptr_q[IDX_W-1:0];
-  assign tail_idx = tail_q[IDX_W-1:0];
-  assign fetch_age = fetch_ptr_q - head_q;
-
-  // record issued items
-  always @(posedge clk) begin
-    if (sc_issue) begin
-      it_ch_q[tail_idx]     <= sc_ch;
-      it_tag_q[tail_idx]    <= sc_tag;
-      it_k_q[tail_idx]      <= sc_k;
-      it_base_q[tail_idx]   <= sc_start + {sc_k, 8'd0};
-      it_resume_q[tail_idx] <= sc_resume;
-    end
-    if (ac_done) begin
-      it_best_q[ac_done_idx] <= ac_best;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      it_marker_q <= {ITEMS{1'b0}};
-      it_final_q  <= {ITEMS{1'b0}};
-      it_nofree_q <= {ITEMS{1'b0}};
-      it_killed_q <= {ITEMS{1'b0}};
-      it_done_q   <= {ITEMS{1'b0}};
-      it_saved_q  <= {ITEMS{1'b0}};
-    end else begin
-      for (e = 0; e < ITEMS; e = e + 1) begin
-        if (!rg_ch_enable_i[it_ch_q[e]]) begin
-          it_killed_q[e] <= 1'b1;
-        end
-      end
-      if (sc_issue) begin
-        it_marker_q[tail_idx] <= sc_marker;
-        it_final_q[tail_idx]  <= sc_final;
-        it_nofree_q[tail_idx] <= sc_nofree;
-        it_killed_q[tail_idx] <= !rg_ch_enable_i[sc_ch];
-        it_done_q[tail_idx]   <= 1'b0;
-        it_saved_q[tail_idx]  <= 1'b0;
-      end
-      if (ac_done) begin
-        it_done_q[ac_done_idx] <= 1'b1;
-      end
-      if (ac_saved) begin
-        it_saved_q[ac_saved_idx] <= 1'b1;
-      end
-    end
-  end
-
-  // stage pointers: each stage passes an abort item in one clock, once the stage ahead has
-  // passed it. The ACS can be one item ahead of the reader, on the chunk being read.
-  assign fetch_lead = fetch_ptr_q - acs_ptr_q;
-  assign acs_skip   = (fetch_lead != 0) && !fetch_lead[IDX_W] && it_marker_q[acs_idx];
-  assign trace_skip = (trace_ptr_q != acs_ptr_q) && it_marker_q[trace_idx];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q      <= {(IDX_W + 1) {1'b0}};
-      trace_ptr_q <= {(IDX_W + 1) {1'b0}};
-      acs_ptr_q   <= {(IDX_W + 1) {1'b0}};
-      fetch_ptr_q <= {(IDX_W + 1) {1'b0}};
-      tail_q      <= {(IDX_W + 1) {1'b0}};
-    end else begin
-      if (sc_issue) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (fe_done) begin
-        fetch_ptr_q <= fetch_ptr_q + 1'b1;
-      end
-      if (ac_take || acs_skip) begin
-        acs_ptr_q <= acs_ptr_q + 1'b1;
-      end
-      if (tb_start || trace_skip) begin
-        trace_ptr_q <= trace_ptr_q + 1'b1;
-      end
-      if (ot_retire) begin
-        head_q <= head_q + 1'b1;
-      end
-    end
-  end
-
-  // items in flight per channel, and items older than the one being read
-  always @(*) begin
-    it_busy = {RB_NUM_CH{1'b0}};
-    for (e = 0; e < ITEMS; e = e + 1) begin
-      it_valid[e] = ((e[IDX_W-1:0] - head_idx) < count[IDX_W-1:0]) || (count == ITEMS);
-      it_older[e] = it_valid[e] && ({1'b0, e[IDX_W-1:0] - head_idx} < fetch_age);
-      if (it_valid[e]) begin
-        it_busy[it_ch_q[e]] = 1'b1;
-      end
-    end
-  end
-
-  // read a chunk once no older chunk of its channel still has metrics to save
-  assign fe_item = (fetch_ptr_q != tail_q) && !fe_active;
-  generate
-    for (h = 0; h < ITEMS; h = h + 1) begin : g_hazard
-      assign hazard[h] = it_older[h] && !it_marker_q[h] && !it_final_q[h] && !it_saved_q[h] &&
-                         (it_ch_q[h] == it_ch_q[fetch_idx]);
-    end
-    assign fe_hazard = |hazard;
-  endgenerate
-  assign fe_start = fe_item && (it_marker_q[fetch_idx] || (!pf_busy && !fe_hazard));
-  assign pf_req = fe_start && !it_marker_q[fetch_idx];
-  assign pf_first = (it_k_q[fetch_idx] == {RB_MSG_IDX_W{1'b0}});
-  assign fe_free_ptr = it_marker_q[fetch_idx] ? it_resume_q[fetch_idx] :
-                       it_base_q[fetch_idx] + (it_final_q[fetch_idx] ? FREE_FINAL : FREE_FULL);
-  assign fe_free_en = !it_killed_q[fetch_idx] &&
-                      !(it_marker_q[fetch_idx] && it_nofree_q[fetch_idx]);
-
+  // soft-word reader
   rb_dec_fetch u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
       .rg_ch_enable_i (rg_ch_enable_i),
       .fe_start_i     (fe_start),
-      .fe_marker_i    (it_marker_q[fetch_idx]),
-      .fe_ch_i        (it_ch_q[fetch_idx]),
-      .fe_word_i      (it_base_q[fetch_idx][RB_BUF_ADDR_W-1:2]),
-      .fe_final_i     (it_final_q[fetch_idx]),
-      .fe_kill_i      (it_killed_q[fetch_idx]),
+      .fe_marker_i    (fe_marker),
+      .fe_ch_i        (fe_ch),
+      .fe_word_i      (fe_word),
+      .fe_final_i     (fe_final),
+      .fe_kill_i      (fe_kill),
       .fe_free_en_i   (fe_free_en),
       .fe_free_ptr_i  (fe_free_ptr),
       .fe_active_o    (fe_active),
@@ -361,28 +286,6 @@ module rb_dec (
       .dc_free_ptr_o  (dc_free_ptr_o)
   );
 
-  // the ACS holds off a bank until its traceback and output have released it
-  assign bank_free = ~(sv_busy_q | hd_busy_q);
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sv_busy_q <= 2'b00;
-      hd_busy_q <= 2'b00;
-    end else begin
-      if (ac_take) begin
-        sv_busy_q[ac_bank] <= 1'b1;
-        hd_busy_q[ac_bank] <= 1'b1;
-      end
-      if (tb_release) begin
-        sv_busy_q[tb_release_bank] <= 1'b0;
-      end
-      if (ot_release) begin
-        hd_busy_q[ot_release_bank] <= 1'b0;
-      end
-    end
-  end
-
-  assign ac_valid = (acs_ptr_q != tail_q) && !it_marker_q[acs_idx];
-
   // Ten-bit metrics hold the start offset of 256 plus the spread of about 140 between paths.
   rb_dec_acs #(
       .PM_W (10),
@@ -391,17 +294,17 @@ module rb_dec (
       .clk           (clk),
       .rst_n         (rst_n),
       .ac_valid_i    (ac_valid),
-      .ac_final_i    (it_final_q[acs_idx]),
-      .ac_ch_i       (it_ch_q[acs_idx]),
-      .ac_idx_i      (acs_idx),
+      .ac_final_i    (ac_final),
+      .ac_ch_i       (ac_ch),
+      .ac_idx_i      (ac_idx),
       .ac_bank_free_i(bank_free),
       .ac_take_o     (ac_take),
       .ac_bank_o     (ac_bank),
       .ac_wait_bank_o(ac_wait_bank),
       .pf_req_i      (pf_req),
       .pf_first_i    (pf_first),
-      .pf_ch_i       (it_ch_q[fetch_idx]),
-      .pf_idx_i      (fetch_idx),
+      .pf_ch_i       (fe_ch),
+      .pf_idx_i      (pf_idx),
       .pf_busy_o     (pf_busy),
       .sw_valid_i    (sw_valid),
       .sw_data_i     (sw_data),
@@ -420,17 +323,7 @@ module rb_dec (
       .ac_best_o     (ac_best)
   );
 
-  // trace chunks in order, alternating banks
-  assign tb_start = (trace_ptr_q != acs_ptr_q) && !it_marker_q[trace_idx] &&
-                    it_done_q[trace_idx] && !tb_busy && !tb_full;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_bank_q <= 1'b0;
-    end else if (tb_start) begin
-      tb_bank_q <= !tb_bank_q;
-    end
-  end
-
+  // survivor memory and traceback
   rb_dec_trace u_trace (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -439,9 +332,9 @@ module rb_dec (
       .sv_addr_i        (sv_addr),
       .sv_data_i        (sv_data),
       .tb_start_i       (tb_start),
-      .tb_final_i       (it_final_q[trace_idx]),
-      .tb_bank_i        (tb_bank_q),
-      .tb_best_i        (it_best_q[trace_idx]),
+      .tb_final_i       (tb_final),
+      .tb_bank_i        (tb_bank),
+      .tb_best_i        (tb_best),
       .tb_busy_o        (tb_busy),
       .tb_release_o     (tb_release),
       .tb_release_bank_o(tb_release_bank),
@@ -450,9 +343,7 @@ module rb_dec (
       .tb_take_i        (tb_take)
   );
 
-  // emit messages and abort markers in issue order
-  assign ot_valid = (head_q != trace_ptr_q);
-
+  // message output
   rb_dec_out u_out (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -461,12 +352,12 @@ module rb_dec (
       .hd_addr_i        (hd_addr),
       .hd_data_i        (hd_data),
       .ot_valid_i       (ot_valid),
-      .ot_marker_i      (it_marker_q[head_idx]),
-      .ot_killed_i      (it_killed_q[head_idx]),
-      .ot_final_i       (it_final_q[head_idx]),
-      .ot_ch_i          (it_ch_q[head_idx]),
-      .ot_tag_i         (it_tag_q[head_idx]),
-      .ot_k_i           (it_k_q[head_idx]),
+      .ot_marker_i      (ot_marker),
+      .ot_killed_i      (ot_killed),
+      .ot_final_i       (ot_final),
+      .ot_ch_i          (ot_ch),
+      .ot_tag_i         (ot_tag),
+      .ot_k_i           (ot_k),
       .ot_retire_o      (ot_retire),
       .ot_release_o     (ot_release),
       .ot_release_bank_o(ot_release_bank),
@@ -491,7 +382,5 @@ module rb_dec (
       .dc_st_inc_o      (dc_st_inc_o),
       .ot_busy_o        (ot_busy)
   );
-
-  assign dc_busy_o = sc_busy | it_busy | ot_busy;
 
 endmodule

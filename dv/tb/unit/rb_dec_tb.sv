@@ -601,7 +601,7 @@ module rb_dec_tb;
         if (gap > chunk_clocks_max) chunk_clocks_max = gap;
       end
       last_take = int'(clocks);
-      last_take_nonfinal = !u_dut.it_final_q[u_dut.acs_idx];
+      last_take_nonfinal = !u_dut.ac_final;
       last_take_backlog = (u_dut.sc_fill_count != 0) || (u_dut.sc_end_count != 0);
     end
   end
