@@ -326,8 +326,9 @@ comparison of its CRC field with it, and every listed record must be compared.
 Port checkers
 -------------
 
-The checkers in ``dv/sva`` are bound to ``rb_top`` in ``dv/sva/rb_bind.sv`` and use only its port
-names. They run in every top-level test. Unit checkers are added to the same bind file and to
+The checkers in ``dv/sva`` are bound to ``rb_top`` in ``dv/sva/rb_port_bind.sv`` and use only its
+port names. They run in every top-level test, and the same file binds them to the synthesized
+netlist in ``make gate-top``. Unit checkers are bound in ``dv/sva/rb_bind.sv`` and listed in
 ``dv/sva/rb_sva.f``.
 
 .. list-table::

@@ -13,6 +13,7 @@ dv/sva/rb_rec_chk.sv
 dv/sva/rb_sbuf_chk.sv
 dv/sva/rb_dec_chk.sv
 dv/sva/rb_load_probe.sv
+dv/sva/rb_port_bind.sv
 dv/sva/rb_bind.sv
 dv/sva/rb_ing_cover.sv
 dv/sva/rb_hdr_cover.sv

@@ -1,4 +1,4 @@
-// Port checker binds for the netlist
+// Port checker binds
 bind rb_top rb_axis_chk u_lane0_chk (
     .clk   (clk),
     .rst_n (rst_n),
@@ -52,4 +52,3 @@ bind rb_top rb_axi_wr_chk u_axi_chk (
     .bvalid (m_axi_bvalid),
     .bready (m_axi_bready)
 );
-
