@@ -13,12 +13,21 @@ def section(text, title):
     return match.group(1)
 
 
-def first_slack(body, title):
-    match = re.search(r"^\s*(-?\d+\.\d+)\s+slack", body, re.M)
-    if not match:
+def worst_slack(body, title):
+    # Take the least slack over every path group, because the first group listed need not be
+    # the worst (the port-to-port group often is).
+    paths = re.split(r"^(?=Startpoint: )", body, flags=re.M)
+    found = []
+    for path in paths:
+        match = re.search(r"^\s*(-?\d+\.\d+)\s+slack", path, re.M)
+        if match:
+            corner = re.search(r"^Corner: (\S+)", path, re.M)
+            group = re.search(r"^Path Group: (\S+)", path, re.M)
+            found.append((float(match.group(1)), corner.group(1) if corner else "?",
+                          group.group(1) if group else "?"))
+    if not found:
         raise SystemExit(f"pnr check: no slack in '{title}'")
-    corner = re.search(r"^Corner: (\S+)", body, re.M)
-    return float(match.group(1)), corner.group(1) if corner else "?"
+    return min(found)
 
 
 def count(text, title):
@@ -43,8 +52,10 @@ def main():
     print(f"pnr check: {block}")
     text = final.read_text()
 
-    setup, setup_corner = first_slack(section(text, "report_checks -path_delay max"), "setup")
-    hold, hold_corner = first_slack(section(text, "report_checks -path_delay min"), "hold")
+    setup, setup_corner, setup_group = worst_slack(section(text, "report_checks -path_delay max"),
+                                                   "setup")
+    hold, hold_corner, hold_group = worst_slack(section(text, "report_checks -path_delay min"),
+                                                "hold")
     drc = re.findall(r"Number of violations = (\d+)", route_log.read_text())
     if not drc:
         raise SystemExit("pnr check: the router log gives no violation count")
@@ -56,8 +67,8 @@ def main():
                       "max_cap_violation_count", "max_fanout_violation_count")
     }
 
-    print(f"  worst setup slack  {setup:9.2f} ps ({setup_corner})")
-    print(f"  worst hold slack   {hold:9.2f} ps ({hold_corner})")
+    print(f"  worst setup slack  {setup:9.2f} ps ({setup_corner}, group {setup_group})")
+    print(f"  worst hold slack   {hold:9.2f} ps ({hold_corner}, group {hold_group})")
     print(f"  router violations  {drc_final} (report lines {drc_lines})")
     for title, value in counts.items():
         print(f"  {title:26s} {value}")

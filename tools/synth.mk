@@ -51,7 +51,17 @@ SYN_TIME_RUN = $(SYN_ENV) SYN_TOP=$(1) SYN_NETLIST=$(2)/$(1).v SYN_SDC=$(SYN_SDC
 	timeout $(SYN_TIMEOUT) $(PNR_TOOL) -threads $(SYN_THREADS) -exit tools/synth_timing.tcl \
 	> $(2)/timing.log 2>&1 || { tail -20 $(2)/timing.log; exit 1; }
 
-.PHONY: synth synth-blocks pnr $(PNR_BLOCKS:%=pnr-%) $(SYN_BLOCKS:%=synth-%)
+# $(call PNR_CORNERS_RUN,block): worst setup and hold slack of the routed block at each corner
+PNR_WC_LIBS := $(SYN_LIB_FILES)
+PNR_BC_LIBS := $(subst _SS_,_FF_,$(SYN_LIB_FILES))
+PNR_CORNERS_RUN = PNR_RESULTS=$(SYN_BUILD)/$(1)/flow/results/asap7/$(1)/base \
+	PNR_WC_LIBS="$(PNR_WC_LIBS)" PNR_BC_LIBS="$(PNR_BC_LIBS)" \
+	timeout $(SYN_TIMEOUT) $(PNR_TOOL) -threads $(SYN_THREADS) -exit tools/pnr_corners.tcl \
+	> $(SYN_BUILD)/$(1)/flow/corners.log 2>&1 || { tail -20 $(SYN_BUILD)/$(1)/flow/corners.log; exit 1; }; \
+	grep "^pnr corner" $(SYN_BUILD)/$(1)/flow/corners.log
+
+.PHONY: synth synth-blocks pnr $(PNR_BLOCKS:%=pnr-%) $(PNR_BLOCKS:%=pnr-corners-%) \
+	$(SYN_BLOCKS:%=synth-%)
 
 synth:
 	@echo "synth: $(SYN_TOP) with $(SYN_TOOL) at the slow corner"
@@ -72,6 +82,10 @@ $(SYN_BLOCKS:%=synth-%): synth-%:
 
 pnr: $(PNR_BLOCKS:%=pnr-%)
 
+# slack by corner of a block already laid out, without a new layout
+$(PNR_BLOCKS:%=pnr-corners-%): pnr-corners-%:
+	@$(call PNR_CORNERS_RUN,$*)
+
 # The flow reads the block's netlist by SYNTH_NETLIST_FILES and skips its own synthesis. The
 # virtual port clock follows the clock tree (the ports' timing reference is explained in the SDC).
 $(PNR_BLOCKS:%=pnr-%): pnr-%:
@@ -87,3 +101,4 @@ $(PNR_BLOCKS:%=pnr-%): pnr-%:
 	  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl) PRE_CTS_TCL=$(abspath tools/pnr_ports.tcl) \
 	  > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	@python3 tools/pnr_check.py $(SYN_BUILD)/$*/flow $*
+	@$(call PNR_CORNERS_RUN,$*)

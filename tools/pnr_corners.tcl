@@ -1,0 +1,27 @@
+# Slack of a routed block at each corner
+#
+# laypnr -exit tools/pnr_corners.tcl, with PNR_RESULTS (the flow's results folder of the block)
+# and PNR_WC_LIBS and PNR_BC_LIBS (Liberty files of each corner) in the environment.
+
+set results $::env(PNR_RESULTS)
+
+# Read both corners and the routed block
+define_corners WC BC
+foreach lib $::env(PNR_WC_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(PNR_BC_LIBS) {
+  read_liberty -corner BC $lib
+}
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+read_spef $results/6_final.spef
+set_propagated_clock [all_clocks]
+align_virtual_clocks -follow
+
+# Report the worst setup and hold slack of each corner
+foreach corner {WC BC} {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  puts [format "pnr corner %s setup %.2f hold %.2f" $corner $setup $hold]
+}
