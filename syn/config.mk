@@ -28,8 +28,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export MACRO_PLACE_HALO = 5 5
 
 # Wider channels for the blocks with several fakeregfile_128x64. In the carrier unit 10 um left
-# 715 router violations at their pin edges, where 5 um left 982.
-ifneq ($(filter rb_car rb_dec_trace,$(DESIGN_NAME)),)
+# 715 router violations at their pin edges, where 5 um left 982. The register block left 427
+# with 10 um and 455 with 5 um, nearly all on M4.
+ifneq ($(filter rb_car rb_dec_trace rb_reg,$(DESIGN_NAME)),)
 export MACRO_PLACE_HALO = 10 10
 endif
 export GDS_ALLOW_EMPTY = fake.*
