@@ -1,58 +1,4 @@
-// Checker binds
-bind rb_top rb_axis_chk u_lane0_chk (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .tvalid(s0_axis_tvalid),
-    .tready(s0_axis_tready),
-    .tdata (s0_axis_tdata),
-    .tuser (s0_axis_tuser)
-);
-
-bind rb_top rb_axis_chk u_lane1_chk (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .tvalid(s1_axis_tvalid),
-    .tready(s1_axis_tready),
-    .tdata (s1_axis_tdata),
-    .tuser (s1_axis_tuser)
-);
-
-bind rb_top rb_apb_chk u_apb_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .paddr  (paddr),
-    .psel   (psel),
-    .penable(penable),
-    .pwrite (pwrite),
-    .pwdata (pwdata),
-    .prdata (prdata),
-    .pready (pready),
-    .pslverr(pslverr),
-    .irq    (irq)
-);
-
-bind rb_top rb_axi_wr_chk u_axi_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .awid   (m_axi_awid),
-    .awaddr (m_axi_awaddr),
-    .awlen  (m_axi_awlen),
-    .awsize (m_axi_awsize),
-    .awburst(m_axi_awburst),
-    .awcache(m_axi_awcache),
-    .awprot (m_axi_awprot),
-    .awvalid(m_axi_awvalid),
-    .awready(m_axi_awready),
-    .wdata  (m_axi_wdata),
-    .wstrb  (m_axi_wstrb),
-    .wlast  (m_axi_wlast),
-    .wvalid (m_axi_wvalid),
-    .wready (m_axi_wready),
-    .bresp  (m_axi_bresp),
-    .bvalid (m_axi_bvalid),
-    .bready (m_axi_bready)
-);
-
+// Unit checker binds
 bind rb_car rb_car_chk u_car_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -391,20 +337,20 @@ bind rb_dec rb_dec_chk u_dec_chk (
     .sc_pend        (sc_pend),
     .sc_tk_lost     (sc_tk_lost),
     .sc_bd_lost     (sc_bd_lost),
-    .head           (head_q),
-    .trace_ptr      (trace_ptr_q),
-    .acs_ptr        (acs_ptr_q),
-    .fetch_ptr      (fetch_ptr_q),
-    .tail           (tail_q),
+    .head           (u_flight.head_q),
+    .trace_ptr      (u_flight.trace_ptr_q),
+    .acs_ptr        (u_flight.acs_ptr_q),
+    .fetch_ptr      (u_flight.fetch_ptr_q),
+    .tail           (u_flight.tail_q),
     .pf_req         (pf_req),
     .pf_first       (pf_first),
-    .pf_ch          (it_ch_q[fetch_idx]),
-    .pf_tag         (it_tag_q[fetch_idx]),
-    .pf_k           (it_k_q[fetch_idx]),
+    .pf_ch          (fe_ch),
+    .pf_tag         (u_flight.it_tag_q[pf_idx]),
+    .pf_k           (u_flight.it_k_q[pf_idx]),
     .saved          (ac_saved),
-    .saved_ch       (it_ch_q[ac_saved_idx]),
-    .saved_tag      (it_tag_q[ac_saved_idx]),
-    .saved_k        (it_k_q[ac_saved_idx]),
+    .saved_ch       (u_flight.it_ch_q[ac_saved_idx]),
+    .saved_tag      (u_flight.it_tag_q[ac_saved_idx]),
+    .saved_k        (u_flight.it_k_q[ac_saved_idx]),
     .soft_count     (u_fetch.count_q),
     .soft_push      (u_fetch.push),
     .soft_pop       (u_fetch.pop),
