@@ -86,7 +86,8 @@ a take is kept for the next visit, so each event is applied exactly once.
    * - ``rb_tim``
      - 15-tap anti-alias filter chosen by rate band, NCO, cubic Farrow interpolator, 33-tap
        matched filter on 17 shared multipliers a rail, Gardner detector and clamped second-order
-       loop; seed moves at a pair boundary
+       loop; seed moves at a pair boundary, corrected by the loop's drift since the detector's
+       window centre
    * - ``rb_det``
      - 63-sample history of each phase at five bits a rail, four 16-symbol segment sums,
        differential sum, window and segment powers, peak pick, one CORDIC slot per output so
@@ -217,6 +218,14 @@ through every stage in that order.
      - NCO
      - flag, flag, s8
      - not pending
+   * - drift D
+     - NCO
+     - u19.16, in interpolant periods modulo 8
+     - 0
+   * - drift snapshots, 8 slots
+     - NCO
+     - u10.7 each, in interpolant periods modulo 8
+     - 0
    * - last 32 interpolants and the seed toggles of the last 16
      - matched filter
      - s12.0, flags
@@ -246,6 +255,15 @@ seed is taken (below). The emitted interpolant is on-time or mid as the flag say
 then toggles. It carries the symbol counter, which is incremented after every mid interpolant,
 and the seed toggle. Every filtered sample, whether it emits or not, enters the NCO's
 three-sample history.
+
+**Drift.** The drift D sums how far the loop has moved the sampling instants. For every filtered
+sample, with the same σ as in t,
+
+   D = (D + floor((σ − ``CH_STEP``) / 2^16)) mod 2^19
+
+where σ − ``CH_STEP`` is exact (s33.0) before the division. When a mid interpolant increments the
+symbol counter to a multiple of 8, slot (counter / 8) mod 8 takes floor(D / 2^9), the top ten
+bits of the D that includes this sample.
 
 The crossing lies δ = r/σ samples before the current sample. The NCO computes δ from a table
 seed and one Newton step:
@@ -338,14 +356,24 @@ on-time output.
 s8.8 in symbols, so one LSB is 2^−7 interpolant periods. A seed posted at clock t is taken by the
 channel's first mid interpolant whose sample entered ``rb_tim`` at clock t − 6 or later. A post in
 the same clock as a take stays pending for a later mid interpolant, and an enable clears the
-mailbox. The interpolant that takes the seed gets its μ from r as above, and then
+mailbox. The interpolant that takes the seed gets its μ from r as above. With S its symbol
+counter before the increment, the slip s is
 
-   φ = r − (frac·2^−7 + half)
+   s = (floor(D / 2^9) − slot(floor((S − 39) / 8) mod 8)) mod 2^10, taken as s10.0 and clamped to
+   −64 to +64
 
-which delays every later sampling instant by half a symbol when half is set and by frac/256
-symbols, so a negative frac brings them earlier. When this φ is 1 or more, which only a
-negative frac can cause, φ is set to 1 − 2^−32 and the rest of the move is lost. The seed
-toggle flips, so the on-time interpolant after the take is the first to carry the new value.
+with the D that includes this sample, and then
+
+   φ = r − ((frac + s)·2^−7 + half)
+
+which delays every later sampling instant by half a symbol when half is set and by
+(frac + s)/256 symbols, so a negative sum brings them earlier. The slip is how far the loop moved
+the sampling instants earlier over the last 39 to 46 symbols, which reach back to the centre of
+the detector's window. The detector's fraction is measured over that window while the loop still
+pulls in, so without the slip the move would land off the symbol centre by the pull-in. When this
+φ is 1 or more, which only a negative sum can cause, φ is set to 1 − 2^−32 and the rest of the
+move is lost. The seed toggle flips, so the on-time interpolant after the take is the first to
+carry the new value.
 
 .. list-table:: Items leaving ``rb_tim``
    :header-rows: 1

@@ -827,6 +827,19 @@ Timing loop
    long run of equal symbols gives the loop no error to remove it. At the reset values the loop has a noise
    bandwidth B_L·T of about 0.0025 and a damping of about 1.
 
+Timing seed
+   At a declaration the detector estimates the UW's timing from abs(D) at the chosen output and
+   at the outputs on either side of it. This is the timing averaged over the 64-symbol window,
+   while the timing loop keeps pulling in over the UW. The timing unit therefore moves its
+   sampling instants once by the sum of three terms: half a symbol when the mid phase was chosen,
+   the detector's fraction, and the distance by which its own loop moved the sampling instants
+   over the 39 to 46 symbols before the move, which reach back to the window's centre. The last
+   term is limited to ±1/4 symbol. Without it the move would land off the symbol centre by the
+   pull-in over the second half of the window, and the loop would work that off only over the
+   following hundreds of symbols. A move that would
+   place the next sampling instant before the input sample that the timing unit holds is cut
+   there.
+
 Carrier loop
    The phase θ and the frequency f are in cycles with 16 fraction bits. They start at the first
    header symbol from the detector's carrier phase and coarse frequency. With kp and ki the
