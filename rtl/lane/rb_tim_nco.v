@@ -52,7 +52,22 @@ module rb_tim_nco (
   // the first matched-filter output names symbol 0
   localparam [SYM_W-1:0] SYM_START = RB_MF_HALF / 2;
 
-  // context: phase, next-is-mid, symbol, seed toggle, last three samples
+  // loop drift: the sum of step minus nominal step over every sample, in 2^-16 interpolant
+  // periods modulo 8, with a snapshot every 8 symbols in 2^-7 periods
+  localparam DRIFT_W = 19;
+  localparam DRIFT_DROP = 16;
+  localparam DIFF_W = STEP_W + 1;
+  localparam SNAP_W = 10;
+  localparam SNAP_LSB = DRIFT_W - SNAP_W;
+  localparam SNAP_N = 8;
+  localparam SNAP_IDX_W = 3;
+  localparam SNAP_SPACE_W = 3;
+  localparam [SYM_W-1:0] SNAP_LAG = 39;
+  localparam SLIP_W = FRAC_W;
+  localparam signed [SNAP_W-1:0] SLIP_MAX = 64;
+  localparam MOVE_W = FRAC_W + 1;
+
+  // context: phase, next-is-mid, symbol, seed toggle, last three samples, drift and snapshots
   localparam HIST_N = 3;
   localparam WIN_N = HIST_N + 1;
   localparam WIN_W = WIN_N * PAIR_W;
@@ -61,7 +76,9 @@ module rb_tim_nco (
   localparam CTX_SYM = CTX_MID + 1;
   localparam CTX_TSEQ = CTX_SYM + SYM_W;
   localparam CTX_HIST = CTX_TSEQ + 1;
-  localparam CTX_W = CTX_HIST + HIST_N * PAIR_W;
+  localparam CTX_DRIFT = CTX_HIST + HIST_N * PAIR_W;
+  localparam CTX_SNAP = CTX_DRIFT + DRIFT_W;
+  localparam CTX_W = CTX_SNAP + SNAP_N * SNAP_W;
 
   // reciprocal of the step, normalized to [0.5, 1) by a shift of LZ
   localparam LZ_W = 2;
@@ -171,6 +188,8 @@ module rb_tim_nco (
   wire [SYM_W-1:0] rd_sym = rd_first ? SYM_START : ctx_rdata[CTX_SYM+:SYM_W];
   wire rd_tseq = rd_first ? 1'b0 : ctx_rdata[CTX_TSEQ];
   wire [HIST_N*PAIR_W-1:0] rd_hist = rd_first ? {(HIST_N * PAIR_W) {1'b0}} : ctx_rdata[CTX_HIST+:HIST_N*PAIR_W];
+  wire [DRIFT_W-1:0] rd_drift_old = rd_first ? {DRIFT_W{1'b0}} : ctx_rdata[CTX_DRIFT+:DRIFT_W];
+  wire [SNAP_N*SNAP_W-1:0] rd_snap = rd_first ? {(SNAP_N * SNAP_W) {1'b0}} : ctx_rdata[CTX_SNAP+:SNAP_N*SNAP_W];
   wire [STEP_W-1:0] rd_step = step_valid_q[rd_ch_q] ? step_rdata : rd_nom_q;
   wire [NCH-1:0] rd_clear = rd_ok ? ({{(NCH - 1) {1'b0}}, 1'b1} << rd_ch_q) : {NCH{1'b0}};
 
@@ -183,24 +202,52 @@ module rb_tim_nco (
   end
 
   // advance the phase and start the reciprocal of the step
-  wire [  PH_W-1:0] rd_sum = rd_ph + {{(PH_W - STEP_W) {1'b0}}, rd_step};
+  wire [PH_W-1:0] rd_sum = rd_ph + {{(PH_W - STEP_W) {1'b0}}, rd_step};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  PH_W-1:0] rd_step_norm = {{(PH_W - STEP_W) {1'b0}}, rd_step} << rd_lz_q;
+  wire [PH_W-1:0] rd_step_norm = {{(PH_W - STEP_W) {1'b0}}, rd_step} << rd_lz_q;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NORM_W-1:0] rd_wen = rd_step_norm[NORM_LSB+:NORM_W];
 
+  // add the loop's step offset to the drift
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the offset's low bits are dropped
+  wire [DIFF_W-1:0] rd_diff = {1'b0, rd_step} - {1'b0, rd_nom_q};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DRIFT_W-1:0] rd_drift = rd_drift_old +
+      {{(DRIFT_W - DIFF_W + DRIFT_DROP) {rd_diff[DIFF_W-1]}}, rd_diff[DIFF_W-1:DRIFT_DROP]};
+
+  // Find how far the loop has moved the sampling instants since the window centre of a seed
+  // that this sample may take. The detector measures its fraction over the unique word while
+  // the loop still pulls in, so the move must also undo that pull-in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the snapshot index bits are used
+  wire [SYM_W-1:0] rd_lag_sym = rd_sym - SNAP_LAG;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SNAP_IDX_W-1:0] rd_lag_idx = rd_lag_sym[SNAP_SPACE_W+:SNAP_IDX_W];
+  wire [SNAP_W-1:0] rd_past = rd_snap[rd_lag_idx*SNAP_W+:SNAP_W];
+  wire signed [SNAP_W-1:0] rd_moved = rd_drift[SNAP_LSB+:SNAP_W] - rd_past;
+  wire signed [SNAP_W-1:0] rd_slip_all = (rd_moved > SLIP_MAX) ? SLIP_MAX :
+      (rd_moved < -SLIP_MAX) ? -SLIP_MAX : rd_moved;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // after the clamp the slip fits the fraction's width
+  wire [SNAP_W-1:0] rd_slip_wide = rd_slip_all;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // decide stage
-  reg               dec_valid_q;
-  reg  [  CH_W-1:0] dec_ch_q;
-  reg  [  EP_W-1:0] dec_epoch_q;
-  reg  [  PH_W-1:0] dec_sum_q;
-  reg               dec_mid_q;
-  reg  [ SYM_W-1:0] dec_sym_q;
-  reg               dec_tseq_q;
-  reg  [ WIN_W-1:0] dec_win_q;
-  reg  [PROD_W-1:0] dec_prod_q;
-  reg  [SEED_W-1:0] dec_seed_q;
-  reg  [  LZ_W-1:0] dec_lz_q;
+  reg dec_valid_q;
+  reg [CH_W-1:0] dec_ch_q;
+  reg [EP_W-1:0] dec_epoch_q;
+  reg [PH_W-1:0] dec_sum_q;
+  reg dec_mid_q;
+  reg [SYM_W-1:0] dec_sym_q;
+  reg dec_tseq_q;
+  reg [WIN_W-1:0] dec_win_q;
+  reg [PROD_W-1:0] dec_prod_q;
+  reg [SEED_W-1:0] dec_seed_q;
+  reg [LZ_W-1:0] dec_lz_q;
+  reg [DRIFT_W-1:0] dec_drift_q;
+  reg [SNAP_N*SNAP_W-1:0] dec_snap_q;
+  reg [SLIP_W-1:0] dec_slip_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,6 +268,9 @@ module rb_tim_nco (
     dec_prod_q  <= rd_wen * rd_seed_q;
     dec_seed_q  <= rd_seed_q;
     dec_lz_q    <= rd_lz_q;
+    dec_drift_q <= rd_drift;
+    dec_snap_q  <= rd_snap;
+    dec_slip_q  <= rd_slip_wide[SLIP_W-1:0];
   end
 
   // seed mailbox, consumed at a pair boundary
@@ -250,12 +300,13 @@ module rb_tim_nco (
     end
   end
 
-  // Move the sampling instants later by half and frac. An advance that would place the next
-  // crossing before the next sample is cut to just under one period, because the interpolator
-  // cannot reach behind its window.
+  // Move the sampling instants later by half, frac and the slip. An advance that would place the
+  // next crossing before the next sample is cut to just under one period, because the
+  // interpolator cannot reach behind its window.
   wire [PH_W-1:0] dec_res = dec_cross ? dec_sum_q - PH_ONE : dec_sum_q;
   wire [FRAC_W-1:0] dec_frac = seed_frac_q[dec_ch_q*FRAC_W+:FRAC_W];
-  wire [    PH_W-1:0] dec_shift = ({{(PH_W - FRAC_W) {dec_frac[FRAC_W-1]}}, dec_frac} << FRAC_SHIFT) +
+  wire [MOVE_W-1:0] dec_move = {dec_frac[FRAC_W-1], dec_frac} + {dec_slip_q[SLIP_W-1], dec_slip_q};
+  wire [    PH_W-1:0] dec_shift = ({{(PH_W - MOVE_W) {dec_move[MOVE_W-1]}}, dec_move} << FRAC_SHIFT) +
       (seed_half_q[dec_ch_q] ? PH_ONE : {PH_W{1'b0}});
   wire [PH_W-1:0] dec_moved = dec_res - dec_shift;
   wire dec_late = !dec_moved[PH_W-1] && (dec_moved[PH_W-2:PH_FRAC] != 2'b00);
@@ -266,9 +317,23 @@ module rb_tim_nco (
   wire [SYM_W-1:0] dec_sym = (dec_emit && dec_mid_q) ? dec_sym_q + 1'b1 : dec_sym_q;
   wire dec_tseq = dec_tseq_q ^ seed_take;
 
-  assign ctx_we    = dec_valid_q;
+  // keep the drift of every eighth symbol
+  wire dec_snap_take = dec_emit && dec_mid_q && (dec_sym[SNAP_SPACE_W-1:0] == {SNAP_SPACE_W{1'b0}});
+  wire [SNAP_IDX_W-1:0] dec_snap_idx = dec_sym[SNAP_SPACE_W+:SNAP_IDX_W];
+  reg [SNAP_N*SNAP_W-1:0] dec_snap;
+
+  always @(*) begin
+    dec_snap = dec_snap_q;
+    if (dec_snap_take) begin
+      dec_snap[dec_snap_idx*SNAP_W+:SNAP_W] = dec_drift_q[SNAP_LSB+:SNAP_W];
+    end
+  end
+
+  assign ctx_we = dec_valid_q;
   assign ctx_waddr = dec_ch_q;
-  assign ctx_wdata = {dec_win_q[PAIR_W+:HIST_N*PAIR_W], dec_tseq, dec_sym, dec_mid, dec_ph};
+  assign ctx_wdata = {
+    dec_snap, dec_drift_q, dec_win_q[PAIR_W+:HIST_N*PAIR_W], dec_tseq, dec_sym, dec_mid, dec_ph
+  };
 
   // finish the reciprocal with one Newton step
   /* verilator lint_off UNUSEDSIGNAL */
