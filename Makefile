@@ -47,8 +47,7 @@ SIM_CASES ?= one_burst_r12
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
 	lane_reset lane_lock
 LANE_SIM_CASES ?= $(LANE_CASES)
-KNOWN_FAIL ?= back_to_back noiseless_rates silence axi_error_restart punct_rates reconfig \
-	reserved_rate ring_stop_restart back_to_back_busy irq_coalesce crc_reprogram
+KNOWN_FAIL ?= crc_reprogram
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
 # at full load.
