@@ -7,7 +7,8 @@ bind rb_ing rb_ing_cover u_ing_cover (
     .issue_released (issue && release_mask[cand_ch]),
     .issue_after_gap(issue && !busy_q[cand_ch] && slot_used_q != 0),
     .lane_error     (accept && !in_lane),
-    .disabled_drop  (accept && in_lane && !cand_enabled)
+    .disabled_drop  (accept && in_lane && !cand_enabled),
+    .gain_held      (gain_we && upd_hold_q)
 );
 
 bind rb_hdr rb_hdr_cover u_hdr_cover (

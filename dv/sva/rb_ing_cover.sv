@@ -7,7 +7,8 @@ module rb_ing_cover (
     input logic issue_released,
     input logic issue_after_gap,
     input logic lane_error,
-    input logic disabled_drop
+    input logic disabled_drop,
+    input logic gain_held
 );
 
   c_hold :
@@ -22,5 +23,7 @@ module rb_ing_cover (
   cover property (@(posedge clk) disable iff (!rst_n) lane_error);
   c_disabled_drop :
   cover property (@(posedge clk) disable iff (!rst_n) disabled_drop);
+  c_gain_held :
+  cover property (@(posedge clk) disable iff (!rst_n) gain_held);
 
 endmodule

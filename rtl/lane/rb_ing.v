@@ -95,6 +95,17 @@ module rb_ing #(
   wire issue = accept && in_lane && cand_enabled;
   wire [NCH-1:0] issue_mask = issue ? ({{(NCH - 1) {1'b0}}, 1'b1} << cand_ch) : {NCH{1'b0}};
 
+  // A sample whose rails both lie within the hold level leaves the gain as it is, so that a
+  // silent channel does not drive the gain to its limit before the next burst.
+  wire signed [SMP_W:0] hold_high = {
+    {(SMP_W + 1 - RB_AGC_HOLD_W) {1'b0}}, rg_agc_i[RB_AGC_HOLD_LSB+:RB_AGC_HOLD_W]
+  };
+  wire signed [SMP_W:0] hold_low = -hold_high;
+  wire signed [SMP_W:0] cand_i_wide = {cand_i[SMP_W-1], cand_i};
+  wire signed [SMP_W:0] cand_q_wide = {cand_q[SMP_W-1], cand_q};
+  wire cand_hold = (cand_i_wide <= hold_high) && (cand_i_wide >= hold_low) &&
+      (cand_q_wide <= hold_high) && (cand_q_wide >= hold_low);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q       <= 1'b0;
@@ -116,7 +127,7 @@ module rb_ing #(
   end
 
   // tuser 7:6 and the tdata gaps carry nothing
-  wire unused_lane_bits = &{1'b0, s_axis_tuser[7:6], s_axis_tdata[15:12], s_axis_tdata[31:28], rg_agc_i[31:21]};
+  wire unused_lane_bits = &{1'b0, s_axis_tuser[7:6], s_axis_tdata[15:12], s_axis_tdata[31:28], rg_agc_i[23:21]};
 
   assign s_axis_tready = ready;
   assign ig_lane_err_o = lane_err_q;
@@ -127,6 +138,7 @@ module rb_ing #(
   reg [ EP_W-1:0] iss_epoch_q;
   reg [SMP_W-1:0] iss_i_q;
   reg [SMP_W-1:0] iss_q_q;
+  reg             iss_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,6 +153,7 @@ module rb_ing #(
     iss_epoch_q <= rg_ch_epoch_i[cand_ch*EP_W+:EP_W];
     iss_i_q     <= cand_i;
     iss_q_q     <= cand_q;
+    iss_hold_q  <= cand_hold;
   end
 
   // gain context
@@ -168,6 +181,7 @@ module rb_ing #(
   reg [ EP_W-1:0] ctx_epoch_q;
   reg [SMP_W-1:0] ctx_i_q;
   reg [SMP_W-1:0] ctx_q_q;
+  reg             ctx_hold_q;
   reg [  NCH-1:0] first_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -183,6 +197,7 @@ module rb_ing #(
     ctx_epoch_q <= iss_epoch_q;
     ctx_i_q     <= iss_i_q;
     ctx_q_q     <= iss_q_q;
+    ctx_hold_q  <= iss_hold_q;
   end
 
   // drop stale or disabled items, start fresh on a channel's first visit
@@ -213,6 +228,7 @@ module rb_ing #(
   reg         [       MANT_W-1:0] mul_mant_q;
   reg         [      SHIFT_W-1:0] mul_shift_q;
   reg         [       GAIN_W-1:0] mul_gain_q;
+  reg                             mul_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,6 +246,7 @@ module rb_ing #(
     mul_mant_q  <= {1'b0, ctx_mant};
     mul_shift_q <= ctx_shift;
     mul_gain_q  <= ctx_gain;
+    mul_hold_q  <= ctx_hold_q;
   end
 
   // scale stage
@@ -240,6 +257,7 @@ module rb_ing #(
   reg [ PROD_W-1:0] scl_q_q;
   reg [SHIFT_W-1:0] scl_shift_q;
   reg [ GAIN_W-1:0] scl_gain_q;
+  reg               scl_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,6 +274,7 @@ module rb_ing #(
     scl_q_q     <= $signed(mul_q_q) * $signed(mul_mant_q);
     scl_shift_q <= mul_shift_q;
     scl_gain_q  <= mul_gain_q;
+    scl_hold_q  <= mul_hold_q;
   end
 
   // round and shift
@@ -271,6 +290,7 @@ module rb_ing #(
   reg [ROUND_W-1:0] rnd_i_q;
   reg [ROUND_W-1:0] rnd_q_q;
   reg [GAIN_W-1:0] rnd_gain_q;
+  reg rnd_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,6 +306,7 @@ module rb_ing #(
     rnd_i_q     <= scl_i_round;
     rnd_q_q     <= scl_q_round;
     rnd_gain_q  <= scl_gain_q;
+    rnd_hold_q  <= scl_hold_q;
   end
 
   // saturate to the output stage
@@ -295,6 +316,7 @@ module rb_ing #(
   reg [ SMP_W-1:0] out_i_q;
   reg [ SMP_W-1:0] out_q_q;
   reg [GAIN_W-1:0] out_gain_q;
+  reg              out_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,6 +332,7 @@ module rb_ing #(
     out_i_q     <= saturate(rnd_i_q);
     out_q_q     <= saturate(rnd_q_q);
     out_gain_q  <= rnd_gain_q;
+    out_hold_q  <= rnd_hold_q;
   end
 
   assign ig_valid_o = out_valid_q;
@@ -339,6 +362,7 @@ module rb_ing #(
   reg [  SQ_W-1:0] pwr_i_q;
   reg [  SQ_W-1:0] pwr_q_q;
   reg [GAIN_W-1:0] pwr_gain_q;
+  reg              pwr_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,6 +377,7 @@ module rb_ing #(
     pwr_i_q    <= $signed(out_i_q) * $signed(out_i_q);
     pwr_q_q    <= $signed(out_q_q) * $signed(out_q_q);
     pwr_gain_q <= out_gain_q;
+    pwr_hold_q <= out_hold_q;
   end
 
   // error stage
@@ -360,6 +385,7 @@ module rb_ing #(
   reg  [   CH_W-1:0] upd_ch_q;
   reg  [  ERR_W-1:0] upd_err_q;
   reg  [ GAIN_W-1:0] upd_gain_q;
+  reg                upd_hold_q;
 
   wire [POWER_W-1:0] pwr_sum = {1'b0, pwr_i_q} + {1'b0, pwr_q_q};
 
@@ -375,6 +401,7 @@ module rb_ing #(
     upd_ch_q   <= pwr_ch_q;
     upd_err_q  <= {1'b0, target_q} - {{(ERR_W - POWER_W) {1'b0}}, pwr_sum};
     upd_gain_q <= pwr_gain_q;
+    upd_hold_q <= pwr_hold_q;
   end
 
   // move the log gain by the shifted power error and keep it in range
@@ -389,6 +416,6 @@ module rb_ing #(
 
   assign gain_we    = upd_valid_q;
   assign gain_waddr = upd_ch_q;
-  assign gain_wdata = upd_clamped[GAIN_W-1:0];
+  assign gain_wdata = upd_hold_q ? upd_gain_q : upd_clamped[GAIN_W-1:0];
 
 endmodule

@@ -84,7 +84,7 @@ module rb_reg #(
   localparam [DATA_W-1:0] CAR_LOOP_MASK = (SHIFT_FIELD << RB_TIM_KP_LSB) |
       (SHIFT_FIELD << RB_TIM_KI_LSB) | (32'hFFFF << RB_CAR_CLAMP_LSB);
   localparam [DATA_W-1:0] AGC_MASK = (32'hFFFF << RB_AGC_TARGET_LSB) |
-      (SHIFT_FIELD << RB_AGC_SHIFT_LSB);
+      (SHIFT_FIELD << RB_AGC_SHIFT_LSB) | (32'hFF << RB_AGC_HOLD_LSB);
 
   // address windows
   localparam [ADDR_W-1:0] CH_END = RB_REG_CH_BASE + RB_NUM_CH * RB_REG_CH_STRIDE;

@@ -457,7 +457,7 @@ module rb_lane_tb;
       RegHdrThr: hdr_thr <= data & 32'h0000_00FF;
       RegTimLoop: tim_loop <= data & 32'h001F_1F1F;
       RegCarLoop: car_loop <= data & 32'hFFFF_1F1F;
-      RegAgc: agc <= data & 32'h001F_FFFF;
+      RegAgc: agc <= data & 32'hFF1F_FFFF;
       RegLockThr: lock_thr <= data & 32'h0000_FFFF;
       RegPunct23: punct23 <= data & 32'h000F_FFFF;
       RegPunct34: punct34 <= data & 32'h000F_FFFF;
