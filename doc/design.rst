@@ -149,9 +149,11 @@ The update uses the target T (``AGC`` bits 15:0) and the update shift s (``AGC``
 
    G = clamp(G + ((2·T^2 − P) >>> s), −4·2^20, 6·2^20 − 1)
 
-The difference and the sum are exact before the clamp. T passes through two registers before
-it reaches the update and s does not, which matters only when ``AGC`` is written while channels
-run.
+The difference and the sum are exact before the clamp. A sample with abs(I) ≤ H and abs(Q) ≤ H,
+where H is the hold level (``AGC`` bits 31:24, unsigned) and I and Q are the input before the
+gain, writes back the G it read unchanged. T passes through two registers before it reaches the
+update, H is taken in the clock of the sample's transfer, and s is taken at the update, which
+matters only when ``AGC`` is written while channels run.
 
 .. list-table:: Items leaving ``rb_ing``
    :header-rows: 1

@@ -306,9 +306,9 @@ five-bit samples limit a noiseless burst: their rounding can turn each segment s
 about 0.1 rad, which moves the estimate by at most about 0.21% of the symbol rate. At 10 dB,
 noise adds a standard deviation of about 0.026%. The bounds assume that the AGC gain at the UW
 is at most 1.15 times its settled value, so that the matched-filter output stays below the
-quantizer's limit. Exact-zero input raises the gain by a factor of two every 8,192 samples, so
-this holds for a burst that follows at most 150 µs of such input. At Es/N0 2 dB the error has no
-useful bound per burst. Its standard deviation was 0.0805% of the symbol rate (``perf-freq``).
+quantizer's limit. Input within the AGC hold level leaves the gain unchanged, so a silent stretch
+before the burst does not raise it. At Es/N0 2 dB the error has no useful bound per burst. Its
+standard deviation was 0.0805% of the symbol rate (``perf-freq``).
 
 Descriptor ring
 ---------------
@@ -748,7 +748,7 @@ reference model. The registers below tune them for all channels.
        with 16 fraction bits
      - 0x08000801
    * - ``AGC``
-     - 15:0 target RMS of each rail at the AGC output, 20:16 update shift
+     - 15:0 target RMS of each rail at the AGC output, 20:16 update shift, 31:24 hold level
      - 0x000C0200
    * - ``LOCK_THR``
      - 15:0 lock threshold on the lock detector ratio, unsigned with 16 fraction bits
@@ -766,6 +766,14 @@ AGC
    is enabled and clamped to −4 up to but not including 6. For every sample of power
    P = I² + Q² (after the gain) it adds (2·target² − P) shifted right by the update shift to G.
    At the reset values the time constant is about 5,900 samples.
+
+   A sample whose input rails (before the gain) both lie within ± the hold level leaves G
+   unchanged. A silent channel therefore keeps the gain it had, and the next burst starts near
+   its settled level. At the reset hold level of 0 only samples of exactly zero hold the gain.
+   If your channelizer outputs a few LSBs of idle noise on a silent channel, set the hold level
+   just above it. Keep it well below the RMS of each rail on a busy channel, because the held
+   samples there are the quiet ones, so the output settles below the target. The level is
+   compared when the sample is accepted.
 
 Anti-alias filter
    Ahead of the interpolator every channel passes a 15-tap symmetric low-pass filter at the input

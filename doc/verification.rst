@@ -973,7 +973,7 @@ Cover points
      - ``rb_axi_wr_chk.c_error``
    * - a sample held by the spacing rule and issued after the hold, a sample issued exactly 32
        clocks after the previous one of its channel and one issued later, a lane error, a sample
-       of a disabled channel
+       of a disabled channel, a gain write back of a sample within the AGC hold level
      - ``rb_ing_cover`` (each lane)
    * - each rate (1/2, 2/3, 3/4), each message count 1 to 8, a header error, a soft-buffer
        overflow

@@ -92,6 +92,10 @@ class Registers:
         return bits(self.agc, 20, 16)
 
     @property
+    def agc_hold(self):
+        return bits(self.agc, 31, 24)
+
+    @property
     def tim_kp(self):
         return bits(self.tim_loop, 4, 0)
 
@@ -120,6 +124,8 @@ class IngestChannel:
         shift = 10 - exponent
         i_out = sat_sample(rounded_shift(i * mant, shift))
         q_out = sat_sample(rounded_shift(q * mant, shift))
+        if abs(i) <= regs.agc_hold and abs(q) <= regs.agc_hold:
+            return i_out, q_out
         power = i_out * i_out + q_out * q_out
         target = regs.agc_target
         self.gain = clamp(self.gain + ((2 * target * target - power) >> regs.agc_shift), G_MIN,

@@ -108,6 +108,7 @@ class RxParams:
         self.car_clamp = 0x0800
         self.agc_target = 512
         self.agc_shift = 12
+        self.agc_hold = 0
         self.lock_thr = 0x2000
         self.lock_shift = 6
         self.antialias = 1
@@ -132,7 +133,8 @@ class RxParams:
             "HDR_THR": self.hdr_q & 0xFF,
             "TIM_LOOP": (self.tim_kp & 31) | ((self.tim_ki & 31) << 8) | ((self.tim_clamp & 31) << 16),
             "CAR_LOOP": (self.car_kp & 31) | ((self.car_ki & 31) << 8) | ((self.car_clamp & 0xFFFF) << 16),
-            "AGC": (self.agc_target & 0xFFFF) | ((self.agc_shift & 31) << 16),
+            "AGC": ((self.agc_target & 0xFFFF) | ((self.agc_shift & 31) << 16)
+                    | ((self.agc_hold & 0xFF) << 24)),
             "LOCK_THR": self.lock_thr & 0xFFFF,
         }
 
@@ -176,11 +178,13 @@ class ChannelReceiver:
 
     def front_end(self, x):
         taps = lowpass_taps(self.symbol_rate, self.p.antialias)
+        held = (np.abs(x.real) <= self.p.agc_hold) & (np.abs(x.imag) <= self.p.agc_hold)
         if taps is not None:
             x = np.convolve(x, taps)[len(taps) // 2:len(taps) // 2 + len(x)]
-        return self.agc(x)
+        return self.agc(x, held)
 
-    def agc(self, x):
+    def agc(self, x, held):
+        """held: the input samples within the hold level, which leave the gain unchanged."""
         target = 2.0 * self.p.agc_target ** 2
         mu = 2.0 ** -self.p.agc_shift
         g = self.agc_gain
@@ -189,6 +193,8 @@ class ChannelReceiver:
         gains = np.empty(len(x))
         for n, pw in enumerate(power):
             gains[n] = g
+            if held[n]:
+                continue
             g *= 1.0 + mu * (1.0 - g * g * pw / target)
             g = min(max(g, 1.0 / 16), 64.0)
         self.agc_gain = g

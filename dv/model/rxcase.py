@@ -56,6 +56,7 @@ def params_from_regs(regs):
         p.car_kp, p.car_ki, p.car_clamp = v & 31, (v >> 8) & 31, (v >> 16) & 0xFFFF
     if "AGC" in regs:
         p.agc_target, p.agc_shift = regs["AGC"] & 0xFFFF, (regs["AGC"] >> 16) & 31
+        p.agc_hold = (regs["AGC"] >> 24) & 0xFF
     if "LOCK_THR" in regs:
         p.lock_thr = regs["LOCK_THR"] & 0xFFFF
     return p
