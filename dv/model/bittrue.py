@@ -140,6 +140,13 @@ MF_TAPS = 33
 MF_CENTRE = 16
 SYMBOL_START = 8
 U18 = (1 << 18) - 1
+DRIFT_BITS = 19
+DRIFT_SHIFT = 16
+SNAPSHOT_SHIFT = 9
+SNAPSHOT_SLOTS = 8
+SNAPSHOT_SPACING = 8
+SLIP_LOOKBACK = 39
+SLIP_LIMIT = 64
 
 
 def aaf_band(step):
@@ -195,6 +202,8 @@ class TimingChannel:
         self.nco_q = [0, 0, 0]
         self.sigma = None
         self.seed = None
+        self.drift = 0
+        self.snapshots = [0] * SNAPSHOT_SLOTS
         self.mf_i = [0] * (MF_TAPS - 1)
         self.mf_q = [0] * (MF_TAPS - 1)
         self.mf_toggle = [0] * (MF_TAPS - 1)
@@ -230,6 +239,11 @@ class TimingChannel:
         # NCO
         sigma = step_reg if self.sigma is None else self.sigma
         t = self.phi + sigma
+
+        # add the loop's drift
+        self.drift = (self.drift + ((sigma - step_reg) >> DRIFT_SHIFT)) % (1 << DRIFT_BITS)
+        drift_top = self.drift >> SNAPSHOT_SHIFT
+
         window_i = self.nco_i + [a_i]
         window_q = self.nco_q + [a_q]
         self.nco_i = window_i[1:]
@@ -247,13 +261,23 @@ class TimingChannel:
         if phase == 1 and self.seed is not None and take_seed:
             half, frac = self.seed
             self.seed = None
-            self.phi = r - (frac << 25) - half * ONE
+
+            # take back the drift since the window centre
+            slot = ((symbol - SLIP_LOOKBACK) // SNAPSHOT_SPACING) % SNAPSHOT_SLOTS
+            slip = signed(drift_top - self.snapshots[slot], DRIFT_BITS - SNAPSHOT_SHIFT)
+            slip = clamp(slip, -SLIP_LIMIT, SLIP_LIMIT)
+            self.phi = r - ((frac + slip) << 25) - half * ONE
             if self.phi >= ONE:
                 self.phi = ONE - 1
             self.toggle ^= 1
             took = True
         if phase == 1:
             self.symbol = (self.symbol + 1) & 0xFFFF
+
+            # snapshot the drift every 8 symbols
+            if self.symbol % SNAPSHOT_SPACING == 0:
+                slot = (self.symbol // SNAPSHOT_SPACING) % SNAPSHOT_SLOTS
+                self.snapshots[slot] = drift_top
         self.mid ^= 1
 
         # interpolator and matched filter
