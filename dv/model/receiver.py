@@ -436,12 +436,16 @@ class ChannelReceiver:
 
     def snr(self, burst, payload):
         """SNR estimates of the record field over the first payload symbols and the last n header
-        symbols, for every n, and over the header symbols taken after this receiver's seed."""
+        symbols, for every n, and over the header symbols whose matched-filter window lies wholly
+        after this receiver's seed."""
         first = payload[:SNR_PAYLOAD]
         burst.snr_sets = [snr_estimate(np.concatenate([burst.header_values[wf.HDR_LEN - n:], first]))
                           for n in range(wf.HDR_LEN + 1)]
+
+        # count header symbols whose oldest interpolant follows the move
+        last_unmoved = getattr(burst, "seeded_at", burst.uw_index) + MF_DELAY
         seeded = sum(1 for k in range(wf.HDR_LEN)
-                     if burst.uw_index + 2 * (k + 1) > getattr(burst, "seeded_at", burst.uw_index))
+                     if burst.uw_index + 2 * (k + 1) - MF_DELAY > last_unmoved)
         burst.snr_header = seeded
         burst.snr_db = burst.snr_sets[seeded]
 
