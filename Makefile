@@ -45,7 +45,7 @@ SIM_CASES ?= one_burst_r12
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
 # simulator.
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
-	lane_reset lane_lock
+	lane_reset lane_lock lane_agc_hold
 LANE_SIM_CASES ?= $(LANE_CASES)
 KNOWN_FAIL ?= back_to_back noiseless_rates silence axi_error_restart punct_rates reconfig \
 	reserved_rate ring_stop_restart back_to_back_busy irq_coalesce crc_reprogram

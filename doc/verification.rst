@@ -656,6 +656,9 @@ and ``make <case>.lane-sim`` run one case and fail on a mismatch.
      - a noiseless burst with ``LOCK_THR`` at 0xFFFF, then 1,000 symbols of exact-zero input. The
        lock averages decay to a = b = 63, where a·2^16 exceeds ``LOCK_THR``·b by only 63, so a
        lock product that is off by less than 2^15 shows in the lock bit
+   * - ``lane_agc_hold``
+     - three channels at Es/N0 10 dB with an AGC hold level of 200, where about one sample in
+       nine holds the gain and a few lie exactly at the level
 
 Unit testbenches
 ----------------
