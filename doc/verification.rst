@@ -667,6 +667,9 @@ and ``make <case>.lane-sim`` run one case and fail on a mismatch.
      - a noiseless burst with ``LOCK_THR`` at 0xFFFF, then 1,000 symbols of exact-zero input. The
        lock averages decay to a = b = 63, where a·2^16 exceeds ``LOCK_THR``·b by only 63, so a
        lock product that is off by less than 2^15 shows in the lock bit
+   * - ``lane_agc_hold``
+     - three channels at Es/N0 10 dB with an AGC hold level of 200, where about one sample in
+       nine holds the gain and a few lie exactly at the level
 
 Unit testbenches
 ----------------
@@ -1022,7 +1025,7 @@ Cover points
      - ``rb_axi_wr_chk.c_error``
    * - a sample held by the spacing rule and issued after the hold, a sample issued exactly 32
        clocks after the previous one of its channel and one issued later, a lane error, a sample
-       of a disabled channel
+       of a disabled channel, a gain write back of a sample within the AGC hold level
      - ``rb_ing_cover`` (each lane)
    * - each rate (1/2, 2/3, 3/4), each message count 1 to 8, a header error, a soft-buffer
        overflow
