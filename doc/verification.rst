@@ -179,10 +179,6 @@ Model fields
         - a noisy burst follows 256 or more input samples of exactly zero; the floating-point
           AGC settles about three times faster than the block's, so the two see a different
           amplitude drift over the estimate's symbols
-      * - ``after_long_silence``
-        - frequency
-        - the burst follows more than 150 µs of exact-zero input, beyond which the specification
-          gives no bound
       * - ``below_10db``
         - frequency
         - the specification bounds the frequency per burst only without noise and at Es/N0

@@ -26,13 +26,11 @@ SNR_SATURATION = 0x1400
 SNR_TOLERANCE_DB = 0.125
 
 # Coarse frequency bounds and the station time latch window from the specification's Records:
-# frequency within 197 for a noiseless burst and 262 at Es/N0 10 dB, for a burst after at most
-# 150 us of exact-zero input; latch from 8 symbols to 12 symbols plus 320 clocks after the UW's
-# last symbol enters, in round-robin order.
+# frequency within 197 for a noiseless burst and 262 at Es/N0 10 dB; latch from 8 symbols to 12
+# symbols plus 320 clocks after the UW's last symbol enters, in round-robin order.
 FREQ_TOLERANCE_NOISELESS = 197
 FREQ_TOLERANCE_10DB = 262
 FREQ_ESN0_DB = 10.0
-FREQ_SILENCE_SAMPLES = int(150e-6 * 11.25e6)
 CLOCK_HZ = 360e6
 LATCH_LOW_SYMBOLS = 8.0
 LATCH_LOW_CLOCKS = 0
@@ -184,12 +182,10 @@ def zero_run(stream, first):
     return first - (int(nonzero[-1]) + 1 if len(nonzero) else 0)
 
 
-def frequency_field(case, c, placement, quiet):
+def frequency_field(case, c, placement):
     """Expected coarse frequency and tolerance in record units."""
     freq = placement.freq / (1.0 + 1e-6 * placement.ppm)
     value = int(round(freq * FREQ_ONE))
-    if quiet > FREQ_SILENCE_SAMPLES:
-        return unknown("after_long_silence"), 0
     if case.channel_noiseless(c):
         return value, FREQ_TOLERANCE_NOISELESS
     if case.esn0([chan for chan in case.spec["channels"] if int(chan["channel"]) == c][0]) \
@@ -236,9 +232,9 @@ def burst_fields(case, index, rates, setup_ops):
             fields["uw_line"] = int(index[c][int(math.floor(uw_end)) + 1])
 
             # coarse frequency against the true offset, per symbol of the burst's clock
+            fields["freq"], fields["freq_tol"] = frequency_field(case, c, p)
             first = int(math.floor(p.start - chm.PULSE_SPAN * sps))
             quiet = zero_run(case.streams[c], max(first, 0))
-            fields["freq"], fields["freq_tol"] = frequency_field(case, c, p, quiet)
 
             # station time latch window
             window = latch_window(case, p)
