@@ -927,7 +927,8 @@ every top-level test checks them at full size, with the exceptions given below.
      - as ``prove``, with each lane posting at most one event every 4 clocks, each channel at
        most one descriptor every 16 clocks, and neither ready input low for two clocks running
      - bounded model check from reset, depth 39 (ABC ``bmc3``)
-     - a ready chunk is issued within 32 clocks, for waits that start in the first 5 clocks
+     - a ready chunk is issued within 32 clocks, for waits that start in the first 5 clocks (a
+       later wait of 32 clocks is reachable, see the README's known issues)
    * - ``rb_dec_sched`` ``cover``
      - as ``prove``
      - cover, depth 16
