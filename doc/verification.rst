@@ -928,7 +928,7 @@ every top-level test checks them at full size, with the exceptions given below.
        most one descriptor every 16 clocks, and neither ready input low for two clocks running
      - bounded model check from reset, depth 39 (ABC ``bmc3``)
      - a ready chunk is issued within 32 clocks, for waits that start in the first 5 clocks (a
-       later wait of 32 clocks is reachable, see the README's known issues)
+       later wait of 36 clocks is reachable, see the README's known issues)
    * - ``rb_dec_sched`` ``cover``
      - as ``prove``
      - cover, depth 16
