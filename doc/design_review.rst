@@ -154,8 +154,8 @@ README's known issues.
        Receiver parameters, SNR estimate).
      - ``perf-snr`` (field against the floating-point estimate at 4 to 16 dB, noiseless bursts at
        20 dB), the lane cases (carrier moments and burst information bit by bit), ``perf-mer``
-       and ``perf-mer-1m`` rerun. ``back_to_back`` still reads 19.57 dB on one noiseless burst
-       (README known issues).
+       and ``perf-mer-1m`` rerun. Rows 17 and 18 give the two causes that still kept some
+       noiseless bursts below 20 dB.
    * - 15
      - The timing loop's integrator is left near its clamp by the pull-in on the UW. A run of
        equal symbols gives the loop no error, so the sampling phase drifts by up to half a symbol
@@ -173,3 +173,24 @@ README's known issues.
        (interface specification, Receiver parameters, Detection).
      - ``silence`` (``DETECTED`` equal to the bursts sent, two channels silent throughout),
        ``latency_1msym`` and ``ring_hold``, ``perf-detect`` and ``perf-false`` rerun.
+   * - 17
+     - The detector measures the timing fraction over the unique word while the timing loop is
+       still pulling in. The seed's move is applied at the end of the unique word, so it also
+       undoes the pull-in since the window centre, and the header and first payload symbols are
+       sampled 0.03 to 0.125 symbol off centre. A noiseless burst after a short guard or at some
+       rates reads 17 to 19.9 dB.
+     - medium
+     - The NCO keeps each channel's drift (the sum of step minus nominal step) with a snapshot
+       every 8 symbols, and the seed's move adds back the drift since the window centre, clamped
+       to a quarter symbol (interface specification, Receiver parameters, Timing seed).
+     - ``back_to_back``, ``noiseless_rates``, ``back_to_back_busy`` and the other cases whose
+       noiseless bursts must read 0x1400, the lane cases bit by bit, ``perf-snr`` and
+       ``perf-mer`` rerun.
+   * - 18
+     - On input samples of exactly zero the AGC raises the gain to its limit, so the next burst
+       clips in the matched filter and its seed lands off centre. A burst after 1,500 symbols of
+       silence reads 15.3 dB.
+     - medium
+     - A sample whose rails both lie within the hold level (``AGC`` bits 31:24, reset 0, so exact
+       zeros) leaves the gain unchanged (interface specification, Receiver parameters, AGC).
+     - ``silence`` and ``lane_agc_hold``.
