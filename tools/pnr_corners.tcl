@@ -19,6 +19,24 @@ read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 align_virtual_clocks -follow
 
+# Count signal nets that the router left without wire
+set nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    puts "pnr nets: no wire on [$net getName]"
+  }
+}
+puts [format "pnr nets %d with two or more pins, unrouted %d" $nets $unrouted]
+
 # Report the worst setup and hold slack of each corner
 foreach corner {WC BC} {
   set setup [worst_slack -max -corner $corner]

@@ -51,14 +51,17 @@ SYN_TIME_RUN = $(SYN_ENV) SYN_TOP=$(1) SYN_NETLIST=$(2)/$(1).v SYN_SDC=$(SYN_SDC
 	timeout $(SYN_TIMEOUT) $(PNR_TOOL) -threads $(SYN_THREADS) -exit tools/synth_timing.tcl \
 	> $(2)/timing.log 2>&1 || { tail -20 $(2)/timing.log; exit 1; }
 
-# $(call PNR_CORNERS_RUN,block): worst setup and hold slack of the routed block at each corner
+# $(call PNR_CORNERS_RUN,block): worst setup and hold slack of the routed block at each corner,
+# and a failure where a signal net has no wire
 PNR_WC_LIBS := $(SYN_LIB_FILES)
 PNR_BC_LIBS := $(subst _SS_,_FF_,$(SYN_LIB_FILES))
 PNR_CORNERS_RUN = PNR_RESULTS=$(SYN_BUILD)/$(1)/flow/results/asap7/$(1)/base \
 	PNR_WC_LIBS="$(PNR_WC_LIBS)" PNR_BC_LIBS="$(PNR_BC_LIBS)" \
 	timeout $(SYN_TIMEOUT) $(PNR_TOOL) -threads $(SYN_THREADS) -exit tools/pnr_corners.tcl \
 	> $(SYN_BUILD)/$(1)/flow/corners.log 2>&1 || { tail -20 $(SYN_BUILD)/$(1)/flow/corners.log; exit 1; }; \
-	grep "^pnr corner" $(SYN_BUILD)/$(1)/flow/corners.log
+	grep -E "^pnr (corner|nets)" $(SYN_BUILD)/$(1)/flow/corners.log; \
+	grep -qE "^pnr nets [0-9]+ with two or more pins, unrouted 0$$" $(SYN_BUILD)/$(1)/flow/corners.log || \
+	  { echo "pnr: $(1) has unrouted nets"; exit 1; }
 
 .PHONY: synth synth-blocks pnr $(PNR_BLOCKS:%=pnr-%) $(PNR_BLOCKS:%=pnr-corners-%) \
 	$(SYN_BLOCKS:%=synth-%)
