@@ -38,7 +38,7 @@ LANE_CASE_BUILD := $(BUILD)/lane
 TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
-	crc_alarm back_to_back_busy crc_reprogram reset_busy_ports irq_coalesce \
+	crc_alarm back_to_back_busy back_to_back_stall crc_reprogram reset_busy_ports irq_coalesce \
 	noiseless_rates silence message_counts axi_error_noisy ring_stop_noisy reconfig_noisy \
 	irq_coalesce_noisy
 SIM_CASES ?= one_burst_r12
@@ -367,7 +367,7 @@ MUTANT_JOBS ?= 2
 # lane rows of kind lane-sim run in the simulator, from unknown values
 MUTANT_SIM_LANE = $(call SIM_RUN,$(LANE_LIST),rb_lane_tb,1)
 # Survivors that still wait for a new test, each in the README's known issues.
-MUTANT_KNOWN ?= 22,30
+MUTANT_KNOWN ?= 30
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --rows $(MUTANT_ROWS) --jobs $(MUTANT_JOBS) \
