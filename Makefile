@@ -367,7 +367,7 @@ MUTANT_JOBS ?= 2
 # lane rows of kind lane-sim run in the simulator, from unknown values
 MUTANT_SIM_LANE = $(call SIM_RUN,$(LANE_LIST),rb_lane_tb,1)
 # Survivors that still wait for a new test, each in the README's known issues.
-MUTANT_KNOWN ?= 30
+MUTANT_KNOWN ?=
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --rows $(MUTANT_ROWS) --jobs $(MUTANT_JOBS) \
