@@ -779,12 +779,13 @@ target, and must be listed in the README's known issues.
      - bit-exact records and one station time per burst while a channel's next burst is detected
        before its previous burst's last message is checked, statistics counters
    * - ``back_to_back_stall``
-     - four back-to-back bursts with 16-symbol guards on channels 5, 20, 44 and 59, the second of
-       three rate-1/2 messages, while the other 60 channels end a one-message burst 8 symbols before
-       that second burst ends, and the write channels are held not ready for 100 µs from 8 µs
-       before it ends
+     - four back-to-back bursts with 16-symbol guards on channels 5, 20, 44 and 59 at 4 Msym/s,
+       the second one three rate-1/2 messages long, while the other 60 channels end a one-message
+       burst 8 symbols before that second burst ends, and the write channels are held not ready
+       for 100 µs from 8 µs before it ends
      - bit-exact records while a channel's third burst posts its burst information before the
-       last message of its second burst reaches the parity unit, statistics counters
+       last message of its second burst reaches the parity unit, statistics counters, latency
+       within 300 µs because the stall delays every record
    * - ``irq_coalesce``
      - four-message rate-3/4 bursts on eight channels, a reserved-rate header, samples of the
        other lane and a CRC failure on a channel with alarm threshold 0
