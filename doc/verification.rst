@@ -819,6 +819,13 @@ target, and must be listed in the README's known issues.
        and two enabled channels whose samples stay zero throughout
      - ``DETECTED`` equal to the bursts sent on every channel, bit-exact records, statistics
        counters
+   * - ``register_sweep``
+     - noiseless bursts on channels 2 and 40 at 4 and 2 Msym/s and samples of the other lane,
+       with register accesses during traffic and after the final counter checks
+     - ring, ``DRAINED``, ``ALARM_HI`` and channel registers read back, writes to ``ID`` and
+       ``DRAINED_HI`` ignored, ``CH_STEP`` of a disabled channel written, ``AXI_ERR`` and
+       ``LANE_ERR`` cleared, every counter of both channels cleared to 0 and counters 10 to 15
+       reading 0
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 
