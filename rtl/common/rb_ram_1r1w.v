@@ -17,7 +17,9 @@ module rb_ram_1r1w #(
   localparam BITS = DEPTH * WIDTH;
   // Arrays up to 4,096 bits stay in flops unless MACRO asks for the macros.
   localparam FLOPS = (BITS <= 4096) && (MACRO == 0);
-  localparam MACRO_DEPTH = (DEPTH >= 128) ? 128 : (DEPTH >= 64) ? 64 : 32;
+  // Deep arrays are banked over 64-word macros, because the pins of the 128-word register file
+  // leave router violations at its edges in every block laid out with it.
+  localparam MACRO_DEPTH = (DEPTH >= 64) ? 64 : 32;
   localparam MACRO_WIDTH = (DEPTH >= 64) ? 64 : 46;
   localparam BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam SLICES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -61,19 +63,7 @@ module rb_ram_1r1w #(
           wire re = ram_re_i && (rbank == b);
           wire we = ram_we_i && (wbank == b);
           wire [MACRO_WIDTH-1:0] rd;
-          if (MACRO_DEPTH == 128) begin : g_128
-            fakeregfile_128x64 u_macro (
-                .rdata_out(rd),
-                .raddr_in (ram_raddr_i[MACRO_ADDR_W-1:0]),
-                .ren_in   (re),
-                .wdata_in (wdata_pad[s*MACRO_WIDTH+:MACRO_WIDTH]),
-                .waddr_in (ram_waddr_i[MACRO_ADDR_W-1:0]),
-                .wen_in   (we),
-                .wmask_in ({MACRO_WIDTH{1'b1}}),
-                .rclk     (clk),
-                .wclk     (clk)
-            );
-          end else if (MACRO_DEPTH == 64) begin : g_64
+          if (MACRO_DEPTH == 64) begin : g_64
             fakeregfile_64x64 u_macro (
                 .rdata_out(rd),
                 .raddr_in (ram_raddr_i[MACRO_ADDR_W-1:0]),
