@@ -46,7 +46,7 @@ LINES_PER_US = CLOCK_MHZ
 
 # statistics counters, by index
 ST_DETECTED, ST_NO_HEADER, ST_RESERVED, ST_MESSAGES, ST_CRC_FAIL, ST_BIT_ERRORS, ST_DROPPED, \
-    ST_ABORTED, ST_OVERFLOW = range(9)
+    ST_ABORTED, ST_OVERFLOW, ST_LOCK_LOSS = range(10)
 
 # interrupt causes
 IRQ_LANE = 1 << 1
@@ -404,6 +404,8 @@ class Case:
                         continue
                     value = 1
                 check(base + 4 * k, 0xFFFFFFFF, value)
+            if self.spec.get("lock_loss"):
+                check(base + 4 * ST_LOCK_LOSS, 0xFFFFFFFF, self.lock_loss_count(c, own))
         if any(b["rate"] in (wf.RATE_RSVD, wf.RATE_NONE) for b in self.bursts):
             irq_value |= IRQ_HEADER
         if self.foreign[0] or self.foreign[1]:
@@ -413,6 +415,22 @@ class Case:
         check(REG_RING_RSVD, 0xFFFF, 0)
         check(REG_IRQ_STATUS, irq_mask, irq_value)
         return ops
+
+    def lock_loss_count(self, c, own):
+        """LOCK_LOSS of a channel from the receiver's lock ratios. A case that asks for the check
+        stops where the model cannot predict one of the channel's bursts."""
+        total = 0
+        for b in own:
+            if b["rate"] in (wf.RATE_RSVD, wf.RATE_NONE):
+                continue
+            value = self.lock_losses.get((c, b["enable"], b["seq"]), "?not_modelled")
+            if b["presence"]:
+                value = "?burst_may_be_cut"
+            if isinstance(value, str):
+                raise SystemExit("case %s: no lock loss prediction for channel %d burst %d (%s)"
+                                 % (self.name, c, b["seq"], value))
+            total += value
+        return total
 
     # CRC settings reprogrammed between bursts
 
@@ -564,6 +582,8 @@ class Case:
         return ops
 
     def write(self, outdir):
+        if self.spec.get("lock_loss") and not self.spec.get("counters"):
+            raise SystemExit("case %s: the lock loss checks are part of the counter checks" % self.name)
         rates = {}
         self.aborts = {}
         for chan in self.spec["channels"]:

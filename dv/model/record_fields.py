@@ -41,6 +41,14 @@ LANE_PERIOD = 32
 # A lock bit is predicted only where the receiver's ratio is this factor clear of the threshold.
 LOCK_MARGIN = 2.0
 
+# Near a threshold t of 1 the lock test is decided by the shortfall 1 - a/b against 1 - t, so it
+# is predicted only where the two are this factor apart. The block derotates through a 1,024-point
+# phase table with integer rounding, which the receiver does not follow. A whole table step of
+# phase error takes 2*(2*pi/1024)^2 off a/b, and that is added to the receiver's shortfall before
+# a test is predicted to pass.
+LOCK_SHORTFALL_MARGIN = 4.0
+LOCK_ROUNDING = 2.0 * (2.0 * math.pi / 1024) ** 2
+
 # A model declaration belongs to a sent burst when its UW time is this close, in symbols.
 MATCH_SYMBOLS = 3.0
 
@@ -165,14 +173,35 @@ def snr_field(burst, noiseless, per_record):
             int(math.ceil(high * SNR_ONE)))
 
 
+def lock_test(ratio, threshold):
+    """Predicted outcome of a >= t*b for a receiver lock ratio a/b, or a reason."""
+    if ratio >= LOCK_MARGIN * threshold:
+        return 1
+    if ratio < threshold / LOCK_MARGIN:
+        return 0
+    allowed = 1.0 - threshold
+    if 1.0 - ratio + LOCK_ROUNDING <= allowed / LOCK_SHORTFALL_MARGIN:
+        return 1
+    if 1.0 - ratio >= allowed * LOCK_SHORTFALL_MARGIN:
+        return 0
+    return unknown("near_lock_threshold")
+
+
 def lock_field(burst, threshold):
     if burst.lock_ratio is None:
         return unknown("model_has_no_payload")
-    if burst.lock_ratio >= LOCK_MARGIN * threshold:
-        return 1
-    if burst.lock_ratio < threshold / LOCK_MARGIN:
-        return 0
-    return unknown("near_lock_threshold")
+    return lock_test(burst.lock_ratio, threshold)
+
+
+def lock_loss_field(burst, threshold):
+    """1 when the burst is out of lock after one of its payload symbols, from the receiver's
+    least lock ratio over the payload."""
+    if burst.lock_ratio is None:
+        return unknown("model_has_no_payload")
+    held = lock_test(burst.lock_min, threshold)
+    if isinstance(held, str):
+        return held
+    return 1 - held
 
 
 def zero_run(stream, first):
@@ -258,12 +287,14 @@ def burst_fields(case, index, rates, setup_ops):
             if match is None:
                 fields["snr"], fields["snr_low"], fields["snr_high"] = reason, 0, 0
                 fields["lock"] = reason
+                fields["lock_loss"] = reason
             else:
                 fields["snr"], fields["snr_low"], fields["snr_high"] = snr_field(
                     match, case.channel_noiseless(c), bool(case.spec.get("snr_per_record")))
                 if quiet >= SILENCE_SAMPLES and not case.channel_noiseless(c):
                     fields["snr"] = unknown("agc_after_silence")
                 fields["lock"] = lock_field(match, params.lock_thr / 65536.0)
+                fields["lock_loss"] = lock_loss_field(match, params.lock_thr / 65536.0)
             out[(c, b["enable"], b["seq"])] = fields
     return out
 
@@ -272,6 +303,7 @@ def write_fields(case, outdir, index, rates, setup_ops):
     """Write fields.txt: the expected SNR, frequency, lock, alarm, bit errors and detection line
     of every record of expected.txt, in its order."""
     bursts = burst_fields(case, index, rates, setup_ops)
+    case.lock_losses = dict((key, f["lock_loss"]) for key, f in bursts.items())
     alarms = {}
     for c in sorted(set(r["channel"] for r in case.records)):
         alarms[c] = alarm_bits(case, c, setup_ops)
