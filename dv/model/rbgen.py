@@ -583,7 +583,8 @@ class Case:
 
     def write(self, outdir):
         if self.spec.get("lock_loss") and not self.spec.get("counters"):
-            raise SystemExit("case %s: the lock loss checks are part of the counter checks" % self.name)
+            raise SystemExit("case %s: the lock loss checks are part of the counter checks"
+                             % self.name)
         rates = {}
         self.aborts = {}
         for chan in self.spec["channels"]:
