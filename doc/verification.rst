@@ -663,6 +663,11 @@ and ``make <case>.lane-sim`` run one case and fail on a mismatch.
      - a noiseless burst with ``LOCK_THR`` at 0xFFFF, then 1,000 symbols of exact-zero input. The
        lock averages decay to a = b = 63, where a·2^16 exceeds ``LOCK_THR``·b by only 63, so a
        lock product that is off by less than 2^15 shows in the lock bit
+   * - ``lane_lock_edge``
+     - noiseless bursts on channels 2 and 8 with ``LOCK_THR`` at 0xFFFE, within the rounding of
+       the derotation through the phase table. Channel 2 drops out of lock on a few header pairs
+       and holds it through its payload, and channel 8 loses lock in its payload, so the lock bits
+       and the ``LOCK_LOSS`` event follow from the fixed-point arithmetic alone
    * - ``lane_agc_hold``
      - three channels at Es/N0 10 dB with an AGC hold level of 200, where about one sample in
        nine holds the gain and a few lie exactly at the level
@@ -828,12 +833,14 @@ target, and must be listed in the README's known issues.
      - ``DETECTED`` equal to the bursts sent on every channel, bit-exact records, statistics
        counters
    * - ``register_sweep``
-     - noiseless bursts on channels 2 and 40 at 4 and 2 Msym/s and samples of the other lane,
-       with register accesses during traffic and after the final counter checks
-     - ring, ``DRAINED``, ``ALARM_HI`` and channel registers read back, writes to ``ID`` and
-       ``DRAINED_HI`` ignored, ``CH_STEP`` of a disabled channel written, ``AXI_ERR`` and
-       ``LANE_ERR`` cleared, every counter of both channels cleared to 0 and counters 10 to 15
-       reading 0
+     - bursts on channels 2, 20 and 40 at 4 and 2 Msym/s (2 and 40 noiseless) and samples of the
+       other lane, with ``LOCK_THR`` at 0xF800 during traffic, and register accesses during
+       traffic and after the final counter checks
+     - ring, ``DRAINED``, ``ALARM_HI`` and channel registers read back, ``LOCK_THR`` written with
+       0xFFFFFFFF and read back as 0x0000FFFF, writes to ``ID`` and ``DRAINED_HI`` ignored,
+       ``CH_STEP`` of a disabled channel written, ``AXI_ERR`` and ``LANE_ERR`` cleared,
+       ``LOCK_LOSS`` of the three channels against the model, every counter cleared to 0 and
+       counters 10 to 15 reading 0
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 
