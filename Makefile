@@ -46,7 +46,7 @@ SIM_CASES ?= one_burst_r12
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
 # simulator.
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
-	lane_reset lane_lock lane_last_ticket lane_agc_hold
+	lane_reset lane_lock lane_last_ticket lane_agc_hold lane_seed_disable
 LANE_SIM_CASES ?= $(LANE_CASES)
 KNOWN_FAIL ?=
 

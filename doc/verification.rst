@@ -608,7 +608,8 @@ ports do not show the carrier's K, so the header model takes K from the carrier 
 item. The detector model uses the reset value of ``DET_FLOOR``. The section does not give the
 clock at which the detector takes a re-arm, so the model takes a re-arm posted at clock t with the
 channel's first output presented after clock t − 21, which gives the same output for any value
-from 1 to 24.
+from 1 to 24. A timing seed posted before the channel's enable, or in its clock, is not
+applied, because the enable clears the mailbox.
 
 Some checks need no model and compare no clocks. The detector's carrier seeds must carry burst
 sequence numbers from 0 in every enable, and each declaration must count once in ``DETECTED``.
@@ -666,6 +667,10 @@ and ``make <case>.lane-sim`` run one case and fail on a mismatch.
    * - ``lane_agc_hold``
      - three channels at Es/N0 10 dB with an AGC hold level of 200, where about one sample in
        nine holds the gain and a few lie exactly at the level
+   * - ``lane_seed_disable``
+     - two channels disabled at the detection of their first burst and enabled again two clocks
+       later, one while its timing seed and its carrier seed both wait to be taken and one while
+       only its carrier seed waits, then a second burst on each
 
 Unit testbenches
 ----------------

@@ -253,9 +253,12 @@ def check_timing(folder, config):
     lane = Lane(config)
     channels = {}
 
+    started = {}
+
     def on_event(kind, channel, clock):
         if kind == "start":
             channels[channel] = bt.TimingChannel()
+            started[channel] = clock
         else:
             channels.clear()
 
@@ -277,7 +280,8 @@ def check_timing(folder, config):
         pending = seeds.get(channel, [])
         while pending and pending[0][0] <= clock + SEED_TAKE_LAG:
             post, half, frac = pending.pop(0)
-            if post >= clock - 200000 and config.state(channel, post)[0]:
+            # an enable clears the mailbox, so a seed posted up to the enable is lost
+            if post >= clock - 200000 and config.state(channel, post)[0] and post > started[channel]:
                 state.post_seed(half, frac)
         sample = sample_counts.get(channel, 0)
         sample_counts[channel] = sample + 1
