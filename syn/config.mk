@@ -27,10 +27,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 # the macros' own power pins.
 export MACRO_PLACE_HALO = 5 5
 
-# Wider channels for the blocks with several fakeregfile_128x64. In the carrier unit 10 um left
-# 715 router violations at their pin edges, where 5 um left 982. The register block left 427
-# with 10 um and 455 with 5 um, nearly all on M4.
-ifneq ($(filter rb_car rb_dec_trace rb_reg,$(DESIGN_NAME)),)
+# Wider channels for the blocks with several fakeregfile_128x64. The register block left 427
+# router violations with 10 um and 455 with 5 um, nearly all on M4. The carrier unit, whose arrays
+# now sit in fakeregfile_64x64, routes clean at 5 um.
+ifneq ($(filter rb_dec_trace rb_reg,$(DESIGN_NAME)),)
 export MACRO_PLACE_HALO = 10 10
 endif
 export GDS_ALLOW_EMPTY = fake.*
@@ -43,3 +43,12 @@ export PLACE_DENSITY ?= 0.60
 
 # Pad hold past zero so that routing does not leave small hold violations
 export HOLD_SLACK_MARGIN = 10
+
+# Repair hold in the carrier unit once more after the clock tree, with up to 50 % new buffers.
+# Its pipeline stages run flop to flop over several thousand bits, and each needs a hold buffer
+# at BC. With the default limit of 20 % the routed block kept 1,427 ends short by up to 23 ps,
+# and a margin of 5 ps instead of 10 left 4 ends at -2 ps after detailed routing.
+ifeq ($(DESIGN_NAME),rb_car)
+export POST_CTS_TCL = $(RB_HOME)/syn/hold_repair.tcl
+export RB_HOLD_BUFFER_PERCENT = 50
+endif
