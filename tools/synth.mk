@@ -21,8 +21,7 @@ PNR_CONFIG ?= syn/config.mk
 FLOW_HOME ?= /opt/orfs/flow
 SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
 SYN_LIB_DIR := $(SYN_PLATFORM)/lib/NLDM
-SYN_MACROS ?= fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 \
-	fakeregfile_32x46
+SYN_MACROS ?= fakeram7_2048x39 fakeram7_256x32 fakeregfile_64x64 fakeregfile_32x46
 
 # Slow corner cells first, then the macros, because the first library sets the time unit
 SYN_CELL_LIBS := $(addprefix $(SYN_LIB_DIR)/, \
