@@ -20,19 +20,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros of the design
-RB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+RB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # Keep 10 um channels between macros. With 2 um the router left spacing faults on M4 beside
-# the macros' own power pins.
+# the macros' own power pins. The 128-word register files, no longer used, left router
+# violations at their pin edges with 5 um and 10 um alike. Every block over fakeregfile_64x64
+# routes clean at 5 um.
 export MACRO_PLACE_HALO = 5 5
-
-# Wider channels for the blocks with several fakeregfile_128x64. The register block left 427
-# router violations with 10 um and 455 with 5 um, nearly all on M4. The carrier unit, whose arrays
-# now sit in fakeregfile_64x64, routes clean at 5 um.
-ifneq ($(filter rb_dec_trace rb_reg,$(DESIGN_NAME)),)
-export MACRO_PLACE_HALO = 10 10
-endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
@@ -51,4 +46,13 @@ export HOLD_SLACK_MARGIN = 10
 ifeq ($(DESIGN_NAME),rb_car)
 export POST_CTS_TCL = $(RB_HOME)/syn/hold_repair.tcl
 export RB_HOLD_BUFFER_PERCENT = 50
+endif
+
+# Repair hold in the register block the same way, with up to 60 %. The APB write data reaches
+# some 6,000 registers there, and the port clock has one latency over both corners, so these
+# inputs read about 100 ps early at WC. With the default limit both repairs of the flow stopped
+# at their limit, and 2,156 ends missed hold by up to 27 ps at BC.
+ifeq ($(DESIGN_NAME),rb_reg)
+export POST_CTS_TCL = $(RB_HOME)/syn/hold_repair.tcl
+export RB_HOLD_BUFFER_PERCENT = 60
 endif
