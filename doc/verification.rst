@@ -369,8 +369,10 @@ must parse, or the run fails.
 ``setup.txt`` and ``final.txt``
    APB operations in order, one per line, numbers in hex: ``W <addr> <data>`` writes, ``P <addr>
    <mask> <value>`` reads until the read data AND mask equals value, ``R <addr> <mask> <value>``
-   reads once and checks, ``D <clocks>`` (decimal) waits. A transfer that ends with ``pslverr`` is
-   an error. ``final.txt`` is optional and runs after the last ring drain.
+   reads once and checks, ``D <clocks>`` (decimal) waits. ``RX <addr>`` reads and ``WX <addr>
+   <data>`` writes an address outside the register map: the transfer must end with ``pslverr``,
+   and the read must return zero. Any other transfer that ends with ``pslverr`` is an error.
+   ``final.txt`` is optional and runs after the last ring drain.
 
 ``lane0.txt`` and ``lane1.txt``
    One line per channelizer slot: ``<channel> <I> <Q>`` in decimal, I and Q from −2048 to 2047,
@@ -834,6 +836,13 @@ target, and must be listed in the README's known issues.
        ``DRAINED_HI`` ignored, ``CH_STEP`` of a disabled channel written, ``AXI_ERR`` and
        ``LANE_ERR`` cleared, every counter of both channels cleared to 0 and counters 10 to 15
        reading 0
+   * - ``register_unmapped``
+     - reads and writes outside the register map during noiseless bursts on channels 2 and 34:
+       holes among the global registers, addresses past the last channel register and the last
+       counter, and addresses that differ from a register, a channel register or a counter only
+       in an address bit above the map
+     - ``pslverr`` on each of them and read data 0, the registers, channels and counters that
+       such an address would alias unchanged, both bursts decoded, statistics counters
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 

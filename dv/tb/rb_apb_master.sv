@@ -107,6 +107,38 @@ module rb_apb_master
     end
   endtask
 
+  // Write an address outside the map; it must end with pslverr. The write is not recorded.
+  task automatic write_unmapped(input bit [15:0] address, input bit [31:0] data);
+    bit [31:0] unused;
+    bit error;
+    int start_abandoned;
+    start_abandoned = abandoned;
+    transfer(1'b1, address, data, unused, error);
+    if (abandoned == start_abandoned && !error) begin
+      $display("ERROR: APB write 0x%04h = 0x%08h outside the map ended without pslverr", address,
+               data);
+      errors++;
+    end
+  endtask
+
+  // Read an address outside the map; it must end with pslverr and read zero.
+  task automatic read_unmapped(input bit [15:0] address);
+    bit [31:0] data;
+    bit error;
+    int start_abandoned;
+    start_abandoned = abandoned;
+    transfer(1'b0, address, 32'h0, data, error);
+    if (abandoned != start_abandoned) return;
+    if (!error) begin
+      $display("ERROR: APB read 0x%04h outside the map ended without pslverr", address);
+      errors++;
+    end
+    if (data != 32'h0) begin
+      $display("ERROR: APB read 0x%04h outside the map gave 0x%08h, expected 0", address, data);
+      errors++;
+    end
+  endtask
+
   // Read until the masked value matches.
   task automatic poll(input bit [15:0] address, input bit [31:0] mask, input bit [31:0] value);
     bit [31:0] data;
@@ -139,17 +171,21 @@ module rb_apb_master
     end
   endtask
 
-  // Run one operation given as words: W, P, R or D; returns 0 for anything else.
+  // Run one operation given as words: W, P, R, D, WX or RX; returns 0 for anything else.
   task automatic run_op(input string words[$], output bit parsed);
     bit [255:0] address;
     bit [255:0] first;
     bit [255:0] second;
     longint clocks;
     parsed = 0;
-    if (words[0] == "W" && words.size() == 3) begin
+    if ((words[0] == "W" || words[0] == "WX") && words.size() == 3) begin
       parsed = parse_hex(words[1], address) > 0 && parse_hex(words[2], first) > 0 &&
         address[255:16] == 0 && first[255:32] == 0;
-      if (parsed) write(16'(address), 32'(first));
+      if (parsed && words[0] == "W") write(16'(address), 32'(first));
+      if (parsed && words[0] == "WX") write_unmapped(16'(address), 32'(first));
+    end else if (words[0] == "RX" && words.size() == 2) begin
+      parsed = parse_hex(words[1], address) > 0 && address[255:16] == 0;
+      if (parsed) read_unmapped(16'(address));
     end else if ((words[0] == "P" || words[0] == "R") && words.size() == 4) begin
       parsed = parse_hex(words[1], address) > 0 && parse_hex(words[2], first) > 0 &&
         parse_hex(words[3], second) > 0 && address[255:16] == 0 && first[255:32] == 0 &&

@@ -567,7 +567,7 @@ module rb_tb;
         action.file_line = number;
         for (int k = 1; k < words.size(); k++) action.words.push_back(words[k]);
         case (words[1])
-          "W", "P", "R", "D": parsed = 1;
+          "W", "P", "R", "D", "WX", "RX": parsed = 1;
           "S", "I", "K": parsed = words.size() == 2;
           "M": begin
             bit [255:0] causes;
