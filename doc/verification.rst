@@ -843,6 +843,13 @@ target, and must be listed in the README's known issues.
        in an address bit above the map
      - ``pslverr`` on each of them and read data 0, the registers, channels and counters that
        such an address would alias unchanged, both bursts decoded, statistics counters
+   * - ``stats_aligned``
+     - channels 0 to 62 each receive a UW with a header far from every codeword and, after the
+       guard, a reserved-rate header, at the same instants on every channel, while channel 63
+       receives a one-message burst at Es/N0 4 dB with a corrupted CRC
+     - ``DETECTED``, ``NO_HEADER``, ``RESERVED`` and the other counters of all 64 channels while
+       both lanes post an increment in every clock of a round, so that the statistics queue holds
+       more than half its depth, and a message that counts in three counters in one clock
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 

@@ -111,7 +111,8 @@ def crc_config(spec):
 def expand_load(load, seed):
     """Channels of a load description: the same bursts on a range of channels, each channel
     starting after its own lead-in drawn uniformly from lead_in_us, then the bursts of then.
-    only keeps some channels with the lead-ins they have in the whole set."""
+    only keeps some channels with the lead-ins they have in the whole set, and noiseless marks
+    every channel noiseless in a noisy case."""
     rng = np.random.default_rng([seed, 1000])
     rate = float(load["symbol_rate"])
     low, high = load["lead_in_us"]
@@ -124,6 +125,9 @@ def expand_load(load, seed):
         channels.append({"channel": c, "symbol_rate": rate, "lead_in_symbols": lead * rate,
                          "bursts": [dict(burst) for _ in range(int(load["bursts"]))]
                          + [dict(b) for b in load.get("then", [])]})
+    if load.get("noiseless"):
+        for ch in channels:
+            ch["noiseless"] = True
     if "only" in load:
         channels = [ch for ch in channels if ch["channel"] in load["only"]]
     return channels
