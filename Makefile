@@ -40,7 +40,7 @@ TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 re
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
 	crc_alarm back_to_back_busy back_to_back_stall crc_reprogram reset_busy_ports irq_coalesce \
 	noiseless_rates silence message_counts axi_error_noisy ring_stop_noisy reconfig_noisy \
-	irq_coalesce_noisy register_sweep register_unmapped stats_aligned
+	irq_coalesce_noisy register_sweep register_unmapped stats_aligned stats_overlap
 SIM_CASES ?= one_burst_r12
 
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the
@@ -48,7 +48,7 @@ SIM_CASES ?= one_burst_r12
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
 	lane_reset lane_lock lane_last_ticket lane_agc_hold
 LANE_SIM_CASES ?= $(LANE_CASES)
-KNOWN_FAIL ?=
+KNOWN_FAIL ?= stats_overlap
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
 # at full load.

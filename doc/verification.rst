@@ -850,6 +850,12 @@ target, and must be listed in the README's known issues.
      - ``DETECTED``, ``NO_HEADER``, ``RESERVED`` and the other counters of all 64 channels while
        both lanes post an increment in every clock of a round, so that the statistics queue holds
        more than half its depth, and a message that counts in three counters in one clock
+   * - ``stats_overlap``
+     - a UW with a header far from every codeword on channels 0 to 17 and 32 to 49, the bursts
+       of channels 0 to 8 and 32 to 40 started 118 samples earlier, so that their header failures
+       fall in the clocks of the other channels' detections
+     - ``DETECTED`` and ``NO_HEADER`` of every channel while the detector and header ports of
+       both lanes post an event in nine consecutive clocks (a known failure, see the README)
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 
