@@ -88,9 +88,8 @@ endif
 COV_TESTS = $(filter-out $(KNOWN_FAIL:%=%.%),$(UNITS:%=%.unit-verilator) \
 	$(TOP_CASES:%=%.top-verilator) $(LANE_CASES:%=%.lane-verilator))
 # Cover points that no test reaches yet, each in the README's known issues.
-COVER_KNOWN ?= rb_apb_chk.c_error rb_reg_cover.c_unmapped rb_tim_chk.c_mb_meet rb_det_chk.c_mb_meet \
-	rb_car_chk.c_mb_meet rb_car_chk.c_header_all_seeded rb_fifo_chk.c_full_push_pop \
-	rb_reg_chk.c_two_grants rb_reg_chk.c_queue_busy
+COVER_KNOWN ?= rb_tim_chk.c_mb_meet rb_det_chk.c_mb_meet rb_car_chk.c_mb_meet \
+	rb_car_chk.c_header_all_seeded rb_fifo_chk.c_full_push_pop
 
 TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim) \
