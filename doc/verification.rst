@@ -369,8 +369,10 @@ must parse, or the run fails.
 ``setup.txt`` and ``final.txt``
    APB operations in order, one per line, numbers in hex: ``W <addr> <data>`` writes, ``P <addr>
    <mask> <value>`` reads until the read data AND mask equals value, ``R <addr> <mask> <value>``
-   reads once and checks, ``D <clocks>`` (decimal) waits. A transfer that ends with ``pslverr`` is
-   an error. ``final.txt`` is optional and runs after the last ring drain.
+   reads once and checks, ``D <clocks>`` (decimal) waits. ``RX <addr>`` reads and ``WX <addr>
+   <data>`` writes an address outside the register map: the transfer must end with ``pslverr``,
+   and the read must return zero. Any other transfer that ends with ``pslverr`` is an error.
+   ``final.txt`` is optional and runs after the last ring drain.
 
 ``lane0.txt`` and ``lane1.txt``
    One line per channelizer slot: ``<channel> <I> <Q>`` in decimal, I and Q from −2048 to 2047,
@@ -846,6 +848,26 @@ target, and must be listed in the README's known issues.
        ``CH_STEP`` of a disabled channel written, ``AXI_ERR`` and ``LANE_ERR`` cleared,
        ``LOCK_LOSS`` of the three channels against the model, every counter cleared to 0 and
        counters 10 to 15 reading 0
+   * - ``register_unmapped``
+     - reads and writes outside the register map during noiseless bursts on channels 2 and 34:
+       holes among the global registers, addresses past the last channel register and the last
+       counter, and addresses that differ from a register, a channel register or a counter only
+       in an address bit above the map
+     - ``pslverr`` on each of them and read data 0, the registers, channels and counters that
+       such an address would alias unchanged, both bursts decoded, statistics counters
+   * - ``stats_aligned``
+     - channels 0 to 62 each receive a UW with a header far from every codeword and, after the
+       guard, a reserved-rate header, at the same instants on every channel, while channel 63
+       receives a one-message burst at Es/N0 4 dB with a corrupted CRC
+     - ``DETECTED``, ``NO_HEADER``, ``RESERVED`` and the other counters of all 64 channels while
+       both lanes post an increment in every clock of a round, so that the statistics queue holds
+       more than half its depth, and a message that counts in three counters in one clock
+   * - ``stats_overlap``
+     - a UW with a header far from every codeword on channels 0 to 17 and 32 to 49, the bursts
+       of channels 0 to 8 and 32 to 40 started 118 samples earlier, so that their header failures
+       fall in the clocks of the other channels' detections
+     - ``DETECTED`` and ``NO_HEADER`` of every channel while the detector and header ports of
+       both lanes post an event in nine consecutive clocks (a known failure, see the README)
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 
