@@ -104,22 +104,18 @@ module rb_hdr_snr #(
     m4k_n1 <= {{COUNT_W{1'b0}}, sn_m4_i} * {{RB_M4_W{1'b0}}, sn_count_i};
   end
 
-  reg [ SQ_W-1:0] m2_sq_n2;
-  reg [M4K_W-1:0] m4k_n2;
+  // The carrier drops four bits of each power before squaring it, so K M4 is
+  // aligned by 2^8: S^2 = 2 M2^2 - K M4 2^8, taken as zero when negative. The square
+  // and the difference form one three-input sum, so that the clamp has a stage of its own.
+  wire [SQ_W-1:0] m2_sq_n1 = {high_sq_n1, low_sq_n1} +
+      {{(SQ_W - RB_M2_W - HALF_W - 1) {1'b0}}, cross_n1, {(HALF_W + 1) {1'b0}}};
+  reg signed [X_W-1:0] square_n2;
 
   always @(posedge clk) begin
-    m2_sq_n2 <= {high_sq_n1, low_sq_n1} +
-        {{(SQ_W - RB_M2_W - HALF_W - 1) {1'b0}}, cross_n1, {(HALF_W + 1) {1'b0}}};
-    m4k_n2 <= m4k_n1;
+    square_n2 <= $signed({1'b0, m2_sq_n1, 1'b0}) -
+        $signed({{(X_W - M4K_W - M4_ALIGN) {1'b0}}, m4k_n1, {M4_ALIGN{1'b0}}});
   end
 
-  // The carrier drops four bits of each power before squaring it, so K M4 is
-  // aligned by 2^8: S^2 = 2 M2^2 - K M4 2^8, taken as zero when negative.
-  wire signed [X_W-1:0] square_n2 = $signed(
-      {1'b0, m2_sq_n2, 1'b0}
-  ) - $signed(
-      {{(X_W - M4K_W - M4_ALIGN) {1'b0}}, m4k_n2, {M4_ALIGN{1'b0}}}
-  );
   reg [X_W-2:0] square_n3;
 
   always @(posedge clk) begin
