@@ -175,7 +175,7 @@ test:
 	  fi; \
 	done; \
 	for entry in $(KNOWN_FAIL); do \
-	  if ! sed -n '/^Known issues$$/,$$p' README.rst | grep -q -- "$$entry"; then \
+	  if ! $(call known_issue,"$$entry"); then \
 	    echo "KNOWN_FAIL entry $$entry is not in the README's known issues"; \
 	    unexpected=$$((unexpected + 1)); \
 	  fi; \
@@ -184,6 +184,16 @@ test:
 	[ $$unexpected -eq 0 ]
 
 test-runs: $(TEST_NAMES:%=$(RESULTS)/%.result)
+
+# The README's known issues, from their heading to the next heading. An entry of KNOWN_FAIL or
+# COVER_KNOWN must stand there as a whole name, not as part of a longer one.
+KNOWN_ISSUES = awk '/^Known issues$$/ { inside = 1; getline; next } \
+	inside && /^(-+|=+|~+|\^+)$$/ { ended = 1; exit } \
+	inside { if (lines++) print held; held = $$0 } \
+	END { if (lines && !ended) print held }' README.rst
+# $(1) shell word holding the entry
+known_issue = $(KNOWN_ISSUES) | grep -qE \
+	"(^|[^[:alnum:]_.])$$(printf '%s' $(1) | sed 's/[.]/\\./g')([^[:alnum:]_.]|[.]([^[:alnum:]_]|$$)|$$)"
 
 # top-level testbench, one Verilator build for every case
 $(TB_BIN): $(VL_TEST_DEPS) FORCE
@@ -305,7 +315,7 @@ coverage:
 	@echo "coverage: line, branch and cover points of the last make test"
 	@echo "coverage: leaves out the known failures $(KNOWN_FAIL)"
 	@for entry in $(COVER_KNOWN); do \
-	  if ! sed -n '/^Known issues$$/,$$p' README.rst | grep -qF -- "$$entry"; then \
+	  if ! $(call known_issue,"$$entry"); then \
 	    echo "COVER_KNOWN entry $$entry is not in the README's known issues"; exit 1; \
 	  fi; \
 	done
