@@ -1,14 +1,21 @@
 # Receiver performance runs, outside CI. Run them with -j 4: each case is one simulation. On eight
 # cores a 4 Msym/s error-rate point takes about 9 minutes, the 1 Msym/s points and the idle case
 # about 30. The four frequency cases take about 11 minutes on four cores.
+#
+# SEED sets the testbench seed and, from 2 on, a new draw of every case's bursts and noise. Each
+# seed keeps its cases and logs in a folder of its own.
 
 PERF_BUILD := build/perf
-PERF_CASES := $(PERF_BUILD)/cases
-PERF_LOGS := $(PERF_BUILD)/test
+PERF_RUN := $(PERF_BUILD)/seed$(SEED)
+PERF_SPECS := $(PERF_RUN)/specs
+PERF_CASES := $(PERF_RUN)/cases
+PERF_LOGS := $(PERF_RUN)/test
 PERF_TB := $(PERF_BUILD)/tb/rb_tb
 PERF_PROBE_TB := $(PERF_BUILD)/probe/rb_tb
 PERF_TIMEOUT ?= 3600
 PERF_SCRIPT := dv/model/perf.py
+PERF_CASE_SCRIPT := dv/model/perfcase.py
+PERF_MODEL := $(filter-out $(PERF_SCRIPT),$(wildcard dv/model/*.py))
 PERF_SOURCES := $(wildcard rtl/*.f rtl/*.v rtl/*/*.v rtl/*/*.vh dv/tb/*.f dv/tb/*.sv dv/sva/*.f dv/sva/*.sv)
 
 # Floating-point receiver's Eb/N0 at 1% message error rate, from the specification's Receiver
@@ -42,13 +49,20 @@ $(PERF_PROBE_TB): $(PERF_SOURCES)
 	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_tb -f $(TB_LIST) dv/sva/rb_probe.sv \
 	  --Mdir $(@D) -o rb_tb > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
 
-# Generate a case, with its own final register reads for the detection counts.
-$(PERF_CASES)/%/expected.txt: $(TOP_CASE_SRC)/%.json $(filter-out $(PERF_SCRIPT),$(wildcard dv/model/*.py))
-	$(PYTHON) dv/model/rbgen.py $< $(PERF_CASES)/$*
-	$(PYTHON) $(PERF_SCRIPT) reads $(PERF_CASES)/$*
+# Write the case description of the run seed, generate the case, then its final register reads
+# of the detection counts.
+$(PERF_SPECS)/%.json: $(TOP_CASE_SRC)/%.json $(PERF_CASE_SCRIPT)
+	$(PYTHON) $(PERF_CASE_SCRIPT) seed --seed $(SEED) $< $@
 
-# Run a case to its log. The testbench's verdict is not used: the figures are read from the log,
-# and a log without the testbench's closing lines fails its figure.
+$(PERF_CASES)/%/expected.txt: $(PERF_SPECS)/%.json $(PERF_MODEL)
+	$(PYTHON) dv/model/rbgen.py $< $(PERF_CASES)/$*
+
+$(PERF_CASES)/%/final.txt: $(PERF_CASES)/%/expected.txt $(PERF_CASE_SCRIPT)
+	$(PYTHON) $(PERF_CASE_SCRIPT) reads $(@D)
+
+# Run a case to its log. A new testbench build or new case files run it again. The testbench's
+# verdict is not used: perf.py reads the figures and the errors from the log, and a log without
+# the testbench's closing lines fails its figure.
 # $(1) testbench, $(2) case
 define perf_case
 	@echo "run $(2) (seed $(SEED))"
@@ -59,19 +73,20 @@ define perf_case
 	@echo "done $(2)"
 endef
 
-$(PERF_LOGS)/perf_jitter.log: $(PERF_CASES)/perf_jitter/expected.txt | $(PERF_PROBE_TB)
+$(PERF_LOGS)/perf_jitter.log: $(PERF_PROBE_TB) $(PERF_CASES)/perf_jitter/expected.txt \
+	  $(PERF_CASES)/perf_jitter/final.txt
 	$(call perf_case,$(PERF_PROBE_TB),perf_jitter)
 
-$(PERF_LOGS)/%.log: $(PERF_CASES)/%/expected.txt | $(PERF_TB)
+$(PERF_LOGS)/%.log: $(PERF_TB) $(PERF_CASES)/%/expected.txt $(PERF_CASES)/%/final.txt
 	$(call perf_case,$(PERF_TB),$*)
 
 perf-mer: $(PERF_MER_4M:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) mer --baseline $(MER_BASELINE_DB) --target 0.7 \
-	  $(foreach c,$(PERF_MER_4M),$(TOP_CASE_SRC)/$(c).json $(PERF_LOGS)/$(c).log)
+	  $(foreach c,$(PERF_MER_4M),$(PERF_SPECS)/$(c).json $(PERF_LOGS)/$(c).log)
 
 perf-mer-1m: $(PERF_MER_1M:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) mer --baseline $(MER_BASELINE_DB) --target 0.7 \
-	  $(foreach c,$(PERF_MER_1M),$(TOP_CASE_SRC)/$(c).json $(PERF_LOGS)/$(c).log)
+	  $(foreach c,$(PERF_MER_1M),$(PERF_SPECS)/$(c).json $(PERF_LOGS)/$(c).log)
 
 perf-detect: $(PERF_DETECT:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) detect --target 99 \
@@ -88,7 +103,7 @@ perf-freq: $(PERF_FREQ:%=$(PERF_LOGS)/%.log)
 # noiseless burst must read the saturation value.
 perf-snr: $(PERF_SNR:%=$(PERF_LOGS)/%.log)
 	$(PYTHON) $(PERF_SCRIPT) snr --target 0.5 --saturation $(SNR_SATURATION) \
-	  $(foreach c,$(PERF_SNR),$(TOP_CASE_SRC)/$(c).json $(PERF_LOGS)/$(c).log)
+	  $(foreach c,$(PERF_SNR),$(PERF_SPECS)/$(c).json $(PERF_LOGS)/$(c).log)
 
 perf-false: $(PERF_LOGS)/perf_false.log
 	$(PYTHON) $(PERF_SCRIPT) false --target 2 $(PERF_CASES)/perf_false $(PERF_LOGS)/perf_false.log
