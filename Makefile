@@ -141,13 +141,14 @@ elab:
 
 # tests
 
-# Write a test's verdict: PASS needs exit status 0 and the testbench's own PASS line.
-# $(1) test name, $(2) command, $(3) PASS line
+# Write a test's verdict: PASS needs exit status 0, the testbench's own PASS line and the
+# optional further check.
+# $(1) test name, $(2) command, $(3) PASS line, $(4) further check
 define run_test
 	@echo "run $(1)"
 	@mkdir -p $(RESULTS)
 	@if timeout $(RUN_TIMEOUT) $(2) > $(RESULTS)/$(1).log 2>&1 \
-	    && grep -qE '^PASS $(3)( |$$)' $(RESULTS)/$(1).log; then \
+	    && grep -qE '^PASS $(3)( |$$)' $(RESULTS)/$(1).log $(if $(4),&& $(4)); then \
 	  echo PASS > $(RESULTS)/$(1).result; \
 	else \
 	  echo FAIL > $(RESULTS)/$(1).result; tail -n 8 $(RESULTS)/$(1).log; \
@@ -195,6 +196,17 @@ KNOWN_ISSUES = awk '/^Known issues$$/ { inside = 1; getline; next } \
 known_issue = $(KNOWN_ISSUES) | grep -qE \
 	"(^|[^[:alnum:]_.])$$(printf '%s' $(1) | sed 's/[.]/\\./g')([^[:alnum:]_.]|[.]([^[:alnum:]_]|$$)|$$)"
 
+# Reasons for a field left out that no top-level case may give: the model's receiver gives an SNR
+# estimate and a lock ratio for every burst whose header it accepts, and every expected message
+# has its place in the alarm count. A case whose record checker counts one of them fails.
+TOP_NEVER_UNPREDICTED := model_gave_no_estimate message_not_modelled model_has_no_payload
+empty :=
+space := $(empty) $(empty)
+# $(1) log
+top_fields_check = { grep -E '^ring: [a-z_]+ \(($(subst $(space),|,$(TOP_NEVER_UNPREDICTED)))\) not predicted' $(1); \
+	status=$$?; [ $$status -eq 1 ] || { echo "FAIL: a field left out for a reason that no top-level \
+	case may give, or the log could not be read" >> $(1); false; }; }
+
 # top-level testbench, one Verilator build for every case
 $(TB_BIN): $(VL_TEST_DEPS) FORCE
 	@echo "build rb_tb in Verilator"
@@ -207,10 +219,10 @@ $(TOP_CASE_BUILD)/%/expected.txt: $(TOP_CASE_SRC)/%.json $(wildcard dv/model/*.p
 	$(PYTHON) dv/model/rbgen.py $< $(TOP_CASE_BUILD)/$*
 
 $(RESULTS)/%.top-verilator.result: $(TOP_CASE_BUILD)/%/expected.txt $(TB_BIN) FORCE
-	$(call run_test,$*.top-verilator,$(TB_BIN) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED) $(VL_RUN_FLAGS) $(VL_COV_RUN),rb_tb)
+	$(call run_test,$*.top-verilator,$(TB_BIN) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED) $(VL_RUN_FLAGS) $(VL_COV_RUN),rb_tb,$(call top_fields_check,$(RESULTS)/$*.top-verilator.log))
 
 $(RESULTS)/%.top-sim.result: $(TOP_CASE_BUILD)/%/expected.txt FORCE
-	$(call run_test,$*.top-sim,$(call SIM_RUN,$(TB_LIST),rb_tb,$(SEED)) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED),rb_tb)
+	$(call run_test,$*.top-sim,$(call SIM_RUN,$(TB_LIST),rb_tb,$(SEED)) +case=$(TOP_CASE_BUILD)/$* +seed=$(SEED),rb_tb,$(call top_fields_check,$(RESULTS)/$*.top-sim.log))
 
 # One top-level case alone, failing on a mismatch: make <case>.top-verilator or <case>.top-sim.
 %.top-verilator: $(RESULTS)/%.top-verilator.result
