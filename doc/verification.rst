@@ -193,10 +193,12 @@ Model fields
       * - ``lane_gaps``
         - station time
         - random idle clocks on the lanes, which the latch window does not cover
-      * - ``model_gave_no_estimate``, ``message_not_modelled``
-        - SNR, alarm
-        - the receiver decoded no payload, or the message has no place in the alarm count;
-          neither occurs in the cases of ``make test``
+      * - ``model_gave_no_estimate``, ``model_has_no_payload``, ``message_not_modelled``
+        - SNR, lock, alarm
+        - the receiver accepted the header but gave no SNR estimate or lock ratio, or the
+          message has no place in the alarm count. A top-level case whose log counts any of
+          them fails, in ``make test`` and ``make load`` (``TOP_NEVER_UNPREDICTED`` in the
+          Makefile)
 
 When ``exact`` is 1, each record must also equal the next expected record of its channel in every
 field of ``expected.txt``: burst sequence number, index, count, rate, spare bit, all 256 message
@@ -671,6 +673,10 @@ and ``make <case>.lane-sim`` run one case and fail on a mismatch.
    * - ``lane_agc_hold``
      - three channels at Es/N0 10 dB with an AGC hold level of 200, where about one sample in
        nine holds the gain and a few lie exactly at the level
+   * - ``lane_last_ticket``
+     - one noiseless one-message burst on channel 9 at 4 Msym/s with a 0.4% carrier offset and no
+       traffic after it, so that the burst's final ticket is the last entry of the soft-buffer
+       write queue. The case needs 66 soft words written and 66 read, every read of the chunk
 
 Unit testbenches
 ----------------
@@ -687,7 +693,7 @@ Tests
 ``make test`` runs the unit testbenches, the cases of ``TOP_CASES`` in Verilator and the cases of
 ``SIM_CASES`` in the simulator, and the lane cases of ``LANE_CASES`` in Verilator and of
 ``LANE_SIM_CASES`` in the simulator. A case in ``KNOWN_FAIL`` runs and reports, but does not fail the
-target, and must be listed in the README's known issues.
+target, and must be listed by name in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -696,8 +702,38 @@ target, and must be listed in the README's known issues.
      - stimulus
      - what it checks beyond every record
    * - ``rb_par_crc`` (unit)
-     - CRC engine alone
-     - the checks of its own testbench
+     - the CRC engine alone: the model's 264 vectors of degree 8 to 32 (each checked by division
+       over GF(2) with galois and, at the CRC-32 settings, with zlib), then 400 random
+       generators, initial values, final XOR values and reflection flags, half with a correct CRC
+       field, back to back with idle clocks on some beats and the settings held only in a
+       message's first clock
+     - V and the pass bit of every message in order; a bit-serial CRC in the testbench must first
+       agree with every model vector and then gives the random cases' values
+   * - ``rb_dec`` (unit)
+     - the decoder pool behind a model of both lanes' soft buffers with random read grants:
+       back-to-back chunks on three channels, two channels' chunks alternating, a 2,054-step
+       rate-1/2 burst, bursts on 12 channels at once, erasures and flipped signs, heavy noise,
+       40% output ready, an overflow abort with tickets queued and one with a chunk in flight, a
+       disable with a chunk in the ACS, and a reset in traffic followed by a descriptor in the
+       first clock after it
+     - every decoded byte against a chunked integer Viterbi decoder in the testbench (256 steps,
+       64 of overlap), the hard decisions, erasure flags and previous six bits of every beat,
+       message index, tag, first and last flags, one abort marker per aborted burst and one
+       ``ABORTED`` event per marker, free pointers moving forward and never past the write
+       pointer, no output in reset, no interlock wait without output backpressure, and at most
+       328 clocks for a non-final chunk while work waits
+   * - ``rb_rec`` (unit)
+     - the records unit with a parity-side driver and an AXI4 memory with random backpressure and
+       error responses: three bursts into a 16-slot ring, a 3-slot ring with whole-burst drops
+       and a burst larger than the ring, the ring held full and drained, random interleaved
+       traffic on rings of 8, 64 and 5 slots, channels disabled with records queued, a ring stop
+       and restart with a burst across the restart, stops in mid-traffic, error responses with
+       writes outstanding, and a reset in traffic with an item offered in the first clock after
+       it
+     - every written record byte for byte against a ring model written from the specification,
+       ``RING_PROD``, ``RING_RSVD``, the published and error pulses and the ``DROPPED`` events at
+       each quiet point, AXI4 handshake rules and no valid signal in reset, each channel's busy
+       flag while it has a record in the unit, and four writes outstanding at least once
    * - ``one_burst_r12``
      - one noiseless rate-1/2 message on channel 0 at 4 Msym/s
      - bit-exact record, latency; also run in the simulator
@@ -774,6 +810,15 @@ target, and must be listed in the README's known issues.
        the stall
      - each cut burst a prefix and counted in ``OVERFLOW`` and ``ABORTED``, ``OVERFLOW`` cause,
        the other records whole
+   * - ``register_access``
+     - register reads at 1 µs, while channel 2 waits for its one noiseless rate-1/2 burst at
+       4 Msym/s: ``ID``, ``STATUS.READY``, ``IRQ_ENABLE`` as the setup wrote it and the reset value
+       of every receiver, puncturing, CRC and ``IRQ_COAL`` register and of channel 9's
+       ``CH_ALARM``, then 0xA5A5A5A5 and 0x5A5A5A5A written to each of these RW registers and the
+       reset value written back, and a ``CRC_CFG`` write of degree 5 with ``REFLECT`` set
+     - every read against the reset value, or against the written pattern through the register's
+       fields, ``DEGREE`` left at 24 by the write outside 8 to 32 while ``REFLECT`` is taken, and
+       the burst's record bit-exact with the restored settings
    * - ``pm_wrap_r12``
      - noiseless eight-message rate-1/2 bursts at full level with all-zero, all-one and random
        messages
@@ -872,15 +917,76 @@ Cases with ``counters`` in their description also check at the end every statist
 that the model can predict, ``LANE_ERR``, ``RING_RSVD`` 0 and the interrupt causes other than
 ``RECORDS`` and ``ALARM``.
 
-The receiver's figures are measured by the performance targets (``make perf-mer``,
-``perf-mer-1m``, ``perf-detect``, ``perf-false``, ``perf-jitter``, ``perf-idle``,
-``perf-freq`` and ``perf-snr``), which run outside CI and print each figure beside its target.
-``perf-snr`` runs eight channels at 4 Msym/s with five one-message bursts each at Es/N0 4, 7, 10,
-13 and 16 dB and without noise. It prints the SNR field's mean and spread against the true Es/N0
-and against the floating-point estimate on the same samples, and passes when the mean difference
-from the floating-point estimate is within 0.5 dB at every point and every noiseless burst reads
-the saturation value. A check that a disable meets a chunk in the decoder is not written,
-because the ports do not show it.
+The receiver's figures are measured by the performance targets in the table below, which run
+outside CI and print each figure beside its target. Each case is generated by the model and run
+in a testbench built without coverage. A new testbench build, new case files or new final reads
+run a case again. ``SEED=N`` sets the testbench seed and, from 2 on, a new draw of the case's
+bursts and noise, and each seed keeps its cases and logs in ``build/perf/seed<N>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - cases
+     - stimulus
+     - pass rule
+   * - ``perf-mer``
+     - ``perf_mer_4m_350``, ``_380``, ``_410``, ``_440``
+     - 64 channels at 4 Msym/s, four eight-message rate-1/2 bursts each, carrier offsets of +1%
+       and −1% in turn, random timing phase and clock offset, Eb/N0 3.50, 3.80, 4.10 and 4.40 dB
+     - the Eb/N0 at 1% message error rate, interpolated in log MER between the two points that
+       bracket it, at most 0.7 dB above the floating-point receiver's 3.50 dB
+   * - ``perf-mer-1m``
+     - ``perf_mer_1m_380``, ``_440``
+     - as ``perf-mer`` at 1 Msym/s, Eb/N0 3.80 and 4.40 dB
+     - as ``perf-mer``
+   * - ``perf-detect``
+     - ``perf_detect_4m``, ``perf_detect_mixed``
+     - one-message rate-1/2 bursts at Es/N0 2 dB with random carrier offsets within ±1%, timing
+       phase and clock offset: 16 a channel on 64 channels at 4 Msym/s, and 4 a channel on 32
+       channels at 1 Msym/s with 10 a channel on 32 at 2.5 Msym/s
+     - at least 99% of the bursts found with their record in each case on its own and in both
+       together, and no testbench error but the ``DETECTED`` reads
+   * - ``perf-false``
+     - ``perf_false``
+     - 64 channels at 4 Msym/s with 2.25 ms of noise at the AGC target level, then one burst
+       40 dB below the noise and 400 symbols of noise, 160.3 channel-ms in all. The case is
+       exact, and the weak burst may give its record or none, so any other record is an error
+     - ``DETECTED`` summed over the channels, scaled to 64 channel-ms, at most 2, and no
+       testbench error but the ``DETECTED`` reads. The one-sided 95% upper bound of the rate is
+       printed beside it, and a run without a false burst shows the target at that confidence
+       from 96 channel-ms on
+   * - ``perf-freq``
+     - ``perf_freq_a`` to ``_d``
+     - channel 3, 22, 41 or 60 alone at 4 Msym/s, 50 one-message bursts at Es/N0 2 dB with random
+       carrier offsets within ±1%, no clock offset, every record dumped
+     - rms coarse frequency error at most 25% above the floating-point receiver's on the same
+       samples, over at least 100 bursts found by both
+   * - ``perf-snr``
+     - ``perf_snr_04`` to ``_16``, ``perf_snr_clean``
+     - eight channels at 4 Msym/s, five one-message bursts each at Es/N0 4, 7, 10, 13 and 16 dB
+       and without noise
+     - the mean SNR field within 0.5 dB of the floating-point estimate on the same samples at
+       every point, and every noiseless burst at the saturation value
+   * - ``perf-jitter``
+     - ``perf_jitter``
+     - 16 channels at 4 Msym/s, two eight-message bursts each at carrier offsets of +0.5% and
+       −0.5%, Es/N0 10 dB, no clock offset, in a testbench built with the loop probe
+     - rms timing and carrier loop jitter within 25% of linear theory at the measured Es/N0
+   * - ``perf-idle``
+     - ``perf_idle``
+     - channels 5 and 40 at 1 Msym/s, 20 ms of noise, then four two-message bursts each at +100
+       and −100 ppm clock offset in turn, Es/N0 10 dB
+     - every message decoded
+
+The detection and false-burst cases end with reads of ``DETECTED`` on every channel whose
+expected value can never be read, so that the testbench prints each count as a failed read.
+``perf-detect`` and ``perf-false`` fail on any other testbench error, and on an error summary that
+does not show exactly those reads. The other targets print the testbench's errors by kind
+without failing on them.
+
+A check that a disable meets a chunk in the decoder is not written, because the ports do not show
+it.
 
 Coverage
 --------
@@ -895,7 +1001,7 @@ document, and after them the other cover points of the checkers, each with its c
 instances and tests. It fails when the design's lines or its branches fall below 90%, when a
 cover point outside ``COVER_KNOWN`` is missed, when a cover point of the table is not in the
 counts, when a test left no counts, or when an exclusion matches nothing. Each entry of
-``COVER_KNOWN`` must also be in the README's known issues. ``COVERAGE=0`` builds the tests
+``COVER_KNOWN`` must also be named in the README's known issues. ``COVERAGE=0`` builds the tests
 without counting.
 
 A run that ends in ``$fatal`` writes no counts. The cases of ``KNOWN_FAIL`` are therefore left
