@@ -24,6 +24,9 @@ RING_LINE = re.compile(r"^ring: (\d+) records, (\d+) matched, (\d+) unmatched, (
 APB_LINE = re.compile(r"^ERROR: APB read 0x([0-9a-fA-F]+) gave 0x([0-9a-fA-F]+)")
 BURST_LINE = re.compile(r"^# burst ch (\d+) seq (\d+) count (\d+) rate (\d+) spare \d+ ppm (\S+) freq (\S+) "
                         r"phase \S+ deg timing (\S+) first (\S+) last (\S+)")
+SUMMARY_LINE = re.compile(r"^tb: errors: testbench (\d+), lanes (\d+) and (\d+), APB (\d+), memory (\d+), "
+                          r"ring checker (\d+)")
+FINAL_FAILED = "ERROR: tb: final.txt failed"
 RESET_TIM_LOOP = 0x000D1007
 RESET_CAR_LOOP = 0x08000801
 
@@ -90,6 +93,51 @@ def detected(reads, channels, path):
     return out
 
 
+def unexpected_errors(path, channels):
+    """Testbench errors of a run other than the failed DETECTED reads of final.txt, which the
+    case writes so that the testbench prints every count. The error summary must show exactly
+    those reads and the one testbench error that final.txt failed."""
+    allowed = set(REG_ST_BASE + ST_STRIDE * c for c in channels)
+    summary = None
+    other = []
+    reads_failed = 0
+    with open(path) as handle:
+        for line in handle:
+            m = SUMMARY_LINE.match(line)
+            if m:
+                summary = [int(v) for v in m.groups()]
+            if not line.startswith("ERROR:"):
+                continue
+            m = APB_LINE.match(line)
+            if m and int(m.group(1), 16) in allowed:
+                reads_failed += 1
+            elif line.strip() != FINAL_FAILED:
+                other.append(line.strip())
+    if summary is None:
+        raise RunError("%s has no error summary" % path)
+    testbench, lane0, lane1, apb, memory, ring = summary
+    if reads_failed != len(allowed) or apb != reads_failed or testbench != 1 or lane0 or lane1 \
+            or memory or ring:
+        if not other:
+            other.append("error summary: testbench %d, lanes %d and %d, APB %d, memory %d, ring "
+                         "checker %d, with %d DETECTED reads of %d channels"
+                         % (testbench, lane0, lane1, apb, memory, ring, reads_failed, len(allowed)))
+    return other
+
+
+def show_unexpected(name, lines):
+    if not lines:
+        print("  %s: no testbench error besides the DETECTED reads" % name)
+        return
+    kinds = {}
+    for line in lines:
+        kind = re.sub(r"\d+", "N", line)[:90]
+        kinds[kind] = kinds.get(kind, 0) + 1
+    print("  %s: %d testbench errors besides the DETECTED reads:" % (name, len(lines)))
+    for kind, count in sorted(kinds.items(), key=lambda x: -x[1])[:8]:
+        print("    %5d x %s" % (count, kind))
+
+
 def show_errors(errors):
     for kind, count in sorted(errors.items(), key=lambda x: -x[1])[:6]:
         print("    %5d x %s" % (count, kind))
@@ -145,33 +193,47 @@ def mer(args):
 # detection ------------------------------------------------------------------
 
 def detect(args):
+    """Bursts found with their record, for each case and pooled. Every case must reach the
+    target on its own, and no run may show a testbench error other than its DETECTED reads."""
     pairs = list(zip(args.files[0::2], args.files[1::2]))
     total = found = declared = capped = 0
+    ok = True
     for case_dir, log in pairs:
+        name = os.path.basename(case_dir)
         bursts = bursts_of(case_dir)
         if any(b["count"] != 1 for b in bursts):
             raise RunError("%s: detection cases send one-message bursts" % case_dir)
-        ring, reads_, errors = read_log(log)
+        ring, reads_, _ = read_log(log)
         per_channel = {}
         for b in bursts:
             per_channel[b["channel"]] = per_channel.get(b["channel"], 0) + 1
         counts = detected(reads_, per_channel, log)
         got = ring[4] - ring[3]
+        over = sum(max(0, counts[c] - n) for c, n in per_channel.items())
         total += len(bursts)
         found += got
         declared += sum(counts.values())
         capped += sum(min(counts[c], n) for c, n in per_channel.items())
-        print("  %s: %d bursts, %d with their record, DETECTED %d (%d over a channel's bursts)"
-              % (os.path.basename(case_dir), len(bursts), got, sum(counts.values()),
-                 sum(max(0, counts[c] - n) for c, n in per_channel.items())))
-        show_errors(errors)
+
+        # per-case figure and verdict
+        rate = got / len(bursts)
+        verdict = "PASS" if rate >= args.target / 100 else "MISS"
+        print("  %s: %.2f%% of bursts found with their record (%d of %d, 95%% lower bound %.2f%%), "
+              "DETECTED %d (%d over a channel's bursts), target >= %.0f%%: %s"
+              % (name, 100 * rate, got, len(bursts), 100 * lower_bound(got, len(bursts)),
+                 sum(counts.values()), over, args.target, verdict))
+        other = unexpected_errors(log, per_channel)
+        show_unexpected(name, other)
+        ok &= verdict == "PASS" and not other
     rate = found / total
-    low = lower_bound(found, total)
     verdict = "PASS" if rate >= args.target / 100 else "MISS"
-    print("perf-detect: %.2f%% of bursts found with their record (%d of %d, 95%% lower bound "
+    ok &= verdict == "PASS"
+    print("perf-detect: pooled %.2f%% of bursts found with their record (%d of %d, 95%% lower bound "
           "%.2f%%), DETECTED %d (%.2f%% counting at most a channel's bursts), target >= %.0f%%: %s"
-          % (100 * rate, found, total, 100 * low, declared, 100 * capped / total, args.target, verdict))
-    return 0 if verdict == "PASS" else 1
+          % (100 * rate, found, total, 100 * lower_bound(found, total), declared, 100 * capped / total,
+             args.target, verdict))
+    print("perf-detect: %s" % ("PASS" if ok else "FAIL, a case below the target or a testbench error"))
+    return 0 if ok else 1
 
 
 # coarse frequency ------------------------------------------------------------
@@ -349,19 +411,38 @@ def channel_samples(case_dir):
     return counts
 
 
+def poisson_upper(k, confidence=0.95):
+    """One-sided upper bound of a Poisson mean after k events."""
+    return float(stats.chi2.ppf(confidence, 2 * (k + 1)) / 2)
+
+
 def false_bursts(args):
+    """False bursts per channel-millisecond of noise, scaled to the target's span. The verdict
+    takes the measured rate, and the 95% upper bound of the rate is printed beside it."""
     bursts = bursts_of(args.case_dir)
     channels = sorted(set(b["channel"] for b in bursts))
-    _, reads_, errors = read_log(args.log)
+    _, reads_, _ = read_log(args.log)
     counts = detected(reads_, channels, args.log)
     samples = channel_samples(args.case_dir)
     millis = sum(samples[c] for c in channels) / chm.FS * 1e3
     declared = sum(counts.values())
-    show_errors({k: v for k, v in errors.items() if "APB read" not in k})
+    other = unexpected_errors(args.log, channels)
+    show_unexpected(os.path.basename(args.case_dir), other)
     print("  DETECTED per channel: %s" % " ".join("%d" % counts[c] for c in channels))
-    verdict = "PASS" if declared <= args.target else "MISS"
-    print("perf-false: %d false bursts in %.1f channel-ms of noise (%d channels), target <= %d in 64 "
-          "channel-ms: %s" % (declared, millis, len(channels), args.target, verdict))
+    scale = args.span / millis
+    rate = declared * scale
+    upper = poisson_upper(declared) * scale
+    verdict = "PASS" if rate <= args.target else "MISS"
+    print("perf-false: %d false bursts in %.1f channel-ms of noise (%d channels), %.2f in %g channel-ms, "
+          "95%% upper bound %.2f in %g channel-ms, target <= %d in %g channel-ms: %s"
+          % (declared, millis, len(channels), rate, args.span, upper, args.span, args.target, args.span,
+             verdict))
+    print("perf-false: the upper bound is %s the target, so the run %s the target at 95%% confidence"
+          % ("within" if upper <= args.target else "above",
+             "shows" if upper <= args.target else "does not show"))
+    if other:
+        print("perf-false: FAIL, testbench errors besides the DETECTED reads")
+        return 1
     return 0 if verdict == "PASS" else 1
 
 
@@ -559,7 +640,8 @@ def main():
     p.add_argument("--minimum", type=int, default=20, help="fewest bursts a point")
     p.add_argument("files", nargs="+", help="case description and log, in pairs")
     p = sub.add_parser("false")
-    p.add_argument("--target", type=int, required=True)
+    p.add_argument("--target", type=int, required=True, help="most false bursts in the span")
+    p.add_argument("--span", type=float, required=True, help="channel-milliseconds of the target")
     p.add_argument("case_dir")
     p.add_argument("log")
     p = sub.add_parser("idle")

@@ -106,7 +106,7 @@ perf-snr: $(PERF_SNR:%=$(PERF_LOGS)/%.log)
 	  $(foreach c,$(PERF_SNR),$(PERF_SPECS)/$(c).json $(PERF_LOGS)/$(c).log)
 
 perf-false: $(PERF_LOGS)/perf_false.log
-	$(PYTHON) $(PERF_SCRIPT) false --target 2 $(PERF_CASES)/perf_false $(PERF_LOGS)/perf_false.log
+	$(PYTHON) $(PERF_SCRIPT) false --target 2 --span 64 $(PERF_CASES)/perf_false $(PERF_LOGS)/perf_false.log
 
 perf-jitter: $(PERF_LOGS)/perf_jitter.log
 	$(PYTHON) $(PERF_SCRIPT) jitter --margin 25 $(PERF_CASES)/perf_jitter \
