@@ -683,7 +683,8 @@ and ``make <case>.lane-sim`` run one case and fail on a mismatch.
    * - ``lane_last_ticket``
      - one noiseless one-message burst on channel 9 at 4 Msym/s with a 0.4% carrier offset and no
        traffic after it, so that the burst's final ticket is the last entry of the soft-buffer
-       write queue. The case needs 66 soft words written and 66 read, every read of the chunk
+       write queue. The case needs all 66 soft words of the chunk written and read, so it fails
+       when the last entry of the write queue is held back
 
 Unit testbenches
 ----------------
