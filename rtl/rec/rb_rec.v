@@ -1,20 +1,26 @@
 // Records and ring
-module rb_rec (
+module rb_rec #(
+    parameter CHANNELS = 64,
+    parameter CH_W = 6,
+    parameter TAG_W = 4,
+    parameter IDX_W = 3,
+    parameter RING_W = 16
+) (
     input wire clk,
     input wire rst_n,
-    input wire [63:0] rg_ch_enable_i,
+    input wire [CHANNELS-1:0] rg_ch_enable_i,
     input wire [39:6] rg_ring_base_i,
-    input wire [15:0] rg_ring_size_i,
+    input wire [RING_W-1:0] rg_ring_size_i,
     input wire rg_ring_enable_i,
     input wire rg_ring_start_i,
-    input wire [15:0] rg_ring_cons_i,
+    input wire [RING_W-1:0] rg_ring_cons_i,
     input wire pa_valid_i,
     output wire pa_ready_o,
     input wire pa_abort_i,
-    input wire [5:0] pa_ch_i,
-    input wire [3:0] pa_tag_i,
-    input wire [2:0] pa_msg_idx_i,
-    input wire [2:0] pa_count_i,
+    input wire [CH_W-1:0] pa_ch_i,
+    input wire [TAG_W-1:0] pa_tag_i,
+    input wire [IDX_W-1:0] pa_msg_idx_i,
+    input wire [IDX_W-1:0] pa_count_i,
     input wire [1:0] pa_rate_i,
     input wire pa_spare_i,
     input wire [255:0] pa_bits_i,
@@ -45,20 +51,20 @@ module rb_rec (
     input wire [1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     output wire m_axi_bready,
-    output wire [15:0] rc_ring_prod_o,
-    output wire [15:0] rc_ring_fail_slot_o,
-    output wire [15:0] rc_ring_fail_later_o,
-    output wire [15:0] rc_ring_rsvd_o,
+    output wire [RING_W-1:0] rc_ring_prod_o,
+    output wire [RING_W-1:0] rc_ring_fail_slot_o,
+    output wire [RING_W-1:0] rc_ring_fail_later_o,
+    output wire [RING_W-1:0] rc_ring_rsvd_o,
     output wire rc_ring_idle_o,
     output wire rc_ring_stopped_o,
     output wire rc_published_o,
     output wire rc_axi_err_o,
     output wire rc_drop_o,
     output wire rc_st_valid_o,
-    output wire [5:0] rc_st_ch_o,
+    output wire [CH_W-1:0] rc_st_ch_o,
     output wire [3:0] rc_st_id_o,
     output wire [15:0] rc_st_inc_o,
-    output wire [63:0] rc_busy_o
+    output wire [CHANNELS-1:0] rc_busy_o
 );
 
   `include "rb_defs.vh"
@@ -84,10 +90,10 @@ module rb_rec (
   wire publish;
   wire launch;
   wire [OUT_W-1:0] outstanding;
-  wire [RB_RING_IDX_W-1:0] prod;
+  wire [RING_W-1:0] prod;
 
   wire push;
-  wire [RB_CH_W-1:0] push_ch;
+  wire [CH_W-1:0] push_ch;
   wire push_last;
   wire [REC_W-1:0] push_record;
   wire [IMAGE_W-1:0] push_image;
@@ -99,19 +105,19 @@ module rb_rec (
   wire q_last;
   wire q_discard;
   wire [IMAGE_W-1:0] q_image;
-  wire [RB_CH_W-1:0] q_ch;
+  wire [CH_W-1:0] q_ch;
   wire [REC_W-1:0] q_record;
   wire [QUEUE_DEPTH-1:0] q_entry_live;
-  wire [QUEUE_DEPTH*RB_CH_W-1:0] q_entry_ch;
+  wire [QUEUE_DEPTH*CH_W-1:0] q_entry_ch;
   wire [QUEUE_DEPTH-1:0] q_entry_last;
 
-  wire [RB_NUM_CH*PEND_W-1:0] drop_add;
-  wire [RB_NUM_CH*PEND_W-1:0] adm_drop_add;
-  wire [RB_NUM_CH*PEND_W-1:0] axi_drop_add;
-  wire [RB_NUM_CH-1:0] adm_busy;
-  wire [RB_NUM_CH-1:0] queue_busy;
-  wire [RB_NUM_CH-1:0] axi_busy;
-  wire [RB_NUM_CH-1:0] drop_busy;
+  wire [CHANNELS*PEND_W-1:0] drop_add;
+  wire [CHANNELS*PEND_W-1:0] adm_drop_add;
+  wire [CHANNELS*PEND_W-1:0] axi_drop_add;
+  wire [CHANNELS-1:0] adm_busy;
+  wire [CHANNELS-1:0] queue_busy;
+  wire [CHANNELS-1:0] axi_busy;
+  wire [CHANNELS-1:0] drop_busy;
   wire unused_bid = |m_axi_bid;
   wire unused_fields = |{push_record[REC_W-1:PAD_LSB], push_record[SEQ_LSB+:SEQ_W]};
 
@@ -130,11 +136,11 @@ module rb_rec (
 
   // admission and burst table
   rb_rec_adm #(
-      .CHANNELS   (RB_NUM_CH),
-      .CH_W       (RB_CH_W),
-      .TAG_W      (RB_TAG_W),
-      .IDX_W      (RB_MSG_IDX_W),
-      .RING_W     (RB_RING_IDX_W),
+      .CHANNELS   (CHANNELS),
+      .CH_W       (CH_W),
+      .TAG_W      (TAG_W),
+      .IDX_W      (IDX_W),
+      .RING_W     (RING_W),
       .OUT_W      (OUT_W),
       .PEND_W     (PEND_W),
       .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -194,8 +200,8 @@ module rb_rec (
   rb_rec_queue #(
       .DEPTH   (QUEUE_DEPTH),
       .WIDTH   (IMAGE_W),
-      .CH_W    (RB_CH_W),
-      .CHANNELS(RB_NUM_CH)
+      .CH_W    (CH_W),
+      .CHANNELS(CHANNELS)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -222,9 +228,9 @@ module rb_rec (
 
   // AXI4 writes and the producer index
   rb_rec_axi #(
-      .CHANNELS(RB_NUM_CH),
-      .CH_W    (RB_CH_W),
-      .RING_W  (RB_RING_IDX_W),
+      .CHANNELS(CHANNELS),
+      .CH_W    (CH_W),
+      .RING_W  (RING_W),
       .ADDR_W  (RB_AXI_ADDR_W),
       .DATA_W  (RB_AXI_DATA_W),
       .REC_W   (REC_W),
@@ -280,14 +286,14 @@ module rb_rec (
   // dropped bursts into the statistics, from the stop and from an error response
   genvar c;
   generate
-    for (c = 0; c < RB_NUM_CH; c = c + 1) begin : g_drop_add
+    for (c = 0; c < CHANNELS; c = c + 1) begin : g_drop_add
       assign drop_add[c*PEND_W+:PEND_W] = adm_drop_add[c*PEND_W+:PEND_W] + axi_drop_add[c*PEND_W+:PEND_W];
     end
   endgenerate
 
   rb_rec_drop #(
-      .CHANNELS  (RB_NUM_CH),
-      .CH_W      (RB_CH_W),
+      .CHANNELS  (CHANNELS),
+      .CH_W      (CH_W),
       .PEND_W    (PEND_W),
       .ST_ID_W   (RB_ST_ID_W),
       .ST_INC_W  (RB_ST_INC_W),
