@@ -39,6 +39,10 @@ module rb_rec_fv (
   localparam IDX_LSB = 360;
   localparam COUNT_LSB = 363;
   localparam BSEQ_LSB = 384;
+  localparam IMG_CH_LSB = CH_LSB - SEQ_W;
+  localparam IMG_BSEQ_LSB = BSEQ_LSB - SEQ_W;
+  localparam IMG_IDX_LSB = IDX_LSB - SEQ_W;
+  localparam IMG_COUNT_LSB = COUNT_LSB - SEQ_W;
 
   integer c;
 
@@ -112,7 +116,9 @@ module rb_rec_fv (
     end
   end
 
-  // parity-side source: per channel, a burst of count + 1 records in order, or an abort
+  // Parity-side source: per channel, a burst of count + 1 records in order, or an abort. A burst
+  // cut by a disable may still get its abort marker later, as the decoder sends one.
+  reg               src_owed_q                                                       [0:NCH-1];
   reg               src_open_q                                                       [0:NCH-1];
   reg  [ TAG_W-1:0] src_tag_q                                                        [0:NCH-1];
   reg  [ IDX_W-1:0] src_count_q                                                      [0:NCH-1];
@@ -121,7 +127,7 @@ module rb_rec_fv (
 
   wire              pa_ready;
   wire              pa_fire = pa_valid && pa_ready;
-  wire              src_new = !src_open_q[pa_ch];
+  wire              src_new = !src_open_q[pa_ch] && !(pa_abort && src_owed_q[pa_ch]);
   wire [ TAG_W-1:0] pa_tag = src_new ? src_tag_q[pa_ch] + 1'b1 : src_tag_q[pa_ch];
   wire [ IDX_W-1:0] pa_idx = src_new ? {IDX_W{1'b0}} : src_idx_q[pa_ch];
   wire [ IDX_W-1:0] pa_cnt = src_new ? pa_count : src_count_q[pa_ch];
@@ -129,7 +135,7 @@ module rb_rec_fv (
 
   always @(*) begin
     if (!init_q && pa_valid) begin
-      assume (ch_enable[pa_ch]);
+      assume (ch_enable[pa_ch] || (pa_abort && src_owed_q[pa_ch]));
       assume (!pa_abort || !src_new);
     end
   end
@@ -138,6 +144,7 @@ module rb_rec_fv (
     if (init_q) begin
       for (c = 0; c < NCH; c = c + 1) begin
         src_open_q[c]  <= 1'b0;
+        src_owed_q[c]  <= 1'b0;
         src_tag_q[c]   <= {TAG_W{1'b0}};
         src_count_q[c] <= {IDX_W{1'b0}};
         src_idx_q[c]   <= {IDX_W{1'b0}};
@@ -152,8 +159,14 @@ module rb_rec_fv (
         src_open_q[pa_ch]  <= !pa_abort && (pa_idx != pa_cnt);
       end
       for (c = 0; c < NCH; c = c + 1) begin
+        if (pa_fire && (pa_ch == c)) begin
+          src_owed_q[c] <= 1'b0;
+        end
         if (!ch_enable[c]) begin
           src_open_q[c] <= 1'b0;
+          if (src_open_q[c]) begin
+            src_owed_q[c] <= 1'b1;
+          end
         end
       end
     end
@@ -186,51 +199,34 @@ module rb_rec_fv (
     end
   end
 
-  // unit glue: a disable or an error response reaches admission and the queue a clock later
-  reg              enable_q;
-  reg              stop_proc_q;
-  wire             stopped;
-  wire             b_error;
-  wire             publish;
-  wire             launch;
-  wire [OUT_W-1:0] outstanding;
-  wire             running = reg_en_q && !stopped;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_q    <= 1'b0;
-      stop_proc_q <= 1'b0;
-    end else begin
-      enable_q    <= reg_en_q;
-      stop_proc_q <= (enable_q && !reg_en_q) || b_error;
-    end
-  end
-
-  wire                        push;
-  wire [            CH_W-1:0] push_ch;
-  wire                        push_last;
-  wire [           REC_W-1:0] push_record;
-  wire                        q_full;
-  wire                        q_empty;
-  wire                        q_valid;
-  wire                        q_killed;
-  wire                        q_last;
-  wire                        q_discard;
-  wire [           REC_W-1:0] q_record;
-  wire [            CH_W-1:0] q_ch;
-  wire [     QUEUE_DEPTH-1:0] q_entry_live;
-  wire [QUEUE_DEPTH*CH_W-1:0] q_entry_ch;
-  wire [     QUEUE_DEPTH-1:0] q_entry_last;
-  wire [      NCH*PEND_W-1:0] adm_drop_add;
-  wire [      NCH*PEND_W-1:0] axi_drop_add;
+  // records unit at two channels and a 4-bit ring index
+  wire                        stop_proc = u_rec.stop_proc_q;
+  wire                        stopped = u_rec.stopped;
+  wire                        b_error = u_rec.b_error;
+  wire                        publish = u_rec.publish;
+  wire                        launch = u_rec.launch;
+  wire [           OUT_W-1:0] outstanding = u_rec.outstanding;
+  wire                        q_valid = u_rec.q_valid;
+  wire                        q_last = u_rec.q_last;
+  wire [           REC_W-1:0] q_record = u_rec.q_record;
+  wire [            CH_W-1:0] q_ch = u_rec.q_ch;
+  wire [      NCH*PEND_W-1:0] adm_drop_add = u_rec.adm_drop_add;
+  wire [      NCH*PEND_W-1:0] axi_drop_add = u_rec.axi_drop_add;
+  wire [     QUEUE_DEPTH-1:0] q_entry_live = u_rec.q_entry_live;
+  wire [QUEUE_DEPTH*CH_W-1:0] q_entry_ch = u_rec.q_entry_ch;
+  wire [     QUEUE_DEPTH-1:0] q_entry_last = u_rec.q_entry_last;
   wire [          RING_W-1:0] reserved;
-  wire [             NCH-1:0] adm_busy;
-  wire [             NCH-1:0] queue_busy;
-  wire [             NCH-1:0] axi_busy;
   wire [          RING_W-1:0] fail_slot;
   wire [          RING_W-1:0] fail_later;
   wire                        published;
   wire                        axi_err;
+  wire                        drop;
+  wire                        stat_valid;
+  wire [            CH_W-1:0] stat_ch;
+  wire [                 3:0] stat_id;
+  wire [                15:0] stat_inc;
+  wire [             NCH-1:0] busy;
+  wire                        stopped_out;
   wire [                 3:0] awid;
   wire [                 7:0] awlen;
   wire [                 2:0] awsize;
@@ -240,157 +236,111 @@ module rb_rec_fv (
   wire [               127:0] wdata;
   wire [                15:0] wstrb;
 
-  rb_rec_adm #(
-      .CHANNELS   (NCH),
-      .CH_W       (CH_W),
-      .TAG_W      (TAG_W),
-      .IDX_W      (IDX_W),
-      .RING_W     (RING_W),
-      .OUT_W      (OUT_W),
-      .PEND_W     (PEND_W),
-      .QUEUE_DEPTH(QUEUE_DEPTH),
-      .REC_W      (REC_W)
-  ) u_adm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rg_ch_enable_i (ch_enable),
-      .rg_ring_size_i (size_q),
-      .rg_ring_cons_i (cons_q),
-      .running_i      (running),
-      .stop_proc_i    (stop_proc_q),
-      .stopped_i      (stopped),
-      .prod_i         (prod),
-      .publish_i      (publish),
-      .outstanding_i  (outstanding),
-      .pa_valid_i     (pa_valid),
-      .pa_ready_o     (pa_ready),
-      .pa_abort_i     (pa_abort),
-      .pa_ch_i        (pa_ch),
-      .pa_tag_i       (pa_tag),
-      .pa_msg_idx_i   (pa_idx),
-      .pa_count_i     (pa_cnt),
-      .pa_rate_i      (2'b00),
-      .pa_spare_i     (1'b0),
-      .pa_bits_i      (pa_bits),
-      .pa_crc_ok_i    (1'b1),
-      .pa_crc_value_i (32'd0),
-      .pa_bit_errors_i(16'd0),
-      .pa_lock_i      (1'b1),
-      .pa_alarm_i     (1'b0),
-      .pa_time_i      (64'd0),
-      .pa_freq_i      (16'd0),
-      .pa_snr_i       (16'd0),
-      .pa_bseq_i      ({{(16 - BSEQ_W) {1'b0}}, pa_bseq}),
-      .q_full_i       (q_full),
-      .q_discard_i    (q_discard),
-      .q_entry_live_i (q_entry_live),
-      .q_entry_ch_i   (q_entry_ch),
-      .q_entry_last_i (q_entry_last),
-      .push_o         (push),
-      .push_ch_o      (push_ch),
-      .push_last_o    (push_last),
-      .push_record_o  (push_record),
-      .drop_add_o     (adm_drop_add),
-      .reserved_o     (reserved),
-      .busy_o         (adm_busy)
-  );
-
-  rb_rec_queue #(
-      .DEPTH   (QUEUE_DEPTH),
-      .WIDTH   (REC_W),
-      .CH_W    (CH_W),
-      .CHANNELS(NCH)
-  ) u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ch_enable_i  (ch_enable),
-      .flush_i      (stop_proc_q),
-      .push_i       (push),
-      .push_data_i  (push_record),
-      .push_ch_i    (push_ch),
-      .push_last_i  (push_last),
-      .launch_i     (launch),
-      .head_valid_o (q_valid),
-      .head_killed_o(q_killed),
-      .head_data_o  (q_record),
-      .head_ch_o    (q_ch),
-      .head_last_o  (q_last),
-      .discard_o    (q_discard),
-      .full_o       (q_full),
-      .empty_o      (q_empty),
-      .entry_live_o (q_entry_live),
-      .entry_ch_o   (q_entry_ch),
-      .entry_last_o (q_entry_last),
-      .busy_o       (queue_busy)
-  );
-
-  rb_rec_axi #(
+  rb_rec #(
       .CHANNELS(NCH),
       .CH_W    (CH_W),
-      .RING_W  (RING_W),
-      .ADDR_W  (40),
-      .DATA_W  (128),
-      .REC_W   (REC_W),
-      .SEQ_LSB (SEQ_LSB),
-      .SEQ_W   (SEQ_W),
-      .MAX_OUT (MAX_OUT),
-      .OUT_W   (OUT_W),
-      .PEND_W  (PEND_W)
-  ) u_axi (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rg_ring_base_i  (base_q),
-      .rg_ring_size_i  (size_q),
-      .rg_ring_enable_i(reg_en_q),
-      .rg_ring_start_i (reg_start_q),
-      .stop_proc_i     (stop_proc_q),
-      .q_valid_i       (q_valid),
-      .q_killed_i      (q_killed),
-      .q_ch_i          (q_ch),
-      .q_last_i        (q_last),
-      .q_record_i      (q_record),
-      .launch_o        (launch),
-      .m_axi_awid      (awid),
-      .m_axi_awaddr    (awaddr),
-      .m_axi_awlen     (awlen),
-      .m_axi_awsize    (awsize),
-      .m_axi_awburst   (awburst),
-      .m_axi_awcache   (awcache),
-      .m_axi_awprot    (awprot),
-      .m_axi_awvalid   (awvalid),
-      .m_axi_awready   (awready),
-      .m_axi_wdata     (wdata),
-      .m_axi_wstrb     (wstrb),
-      .m_axi_wlast     (wlast),
-      .m_axi_wvalid    (wvalid),
-      .m_axi_wready    (wready),
-      .m_axi_bresp     (bresp),
-      .m_axi_bvalid    (bvalid),
-      .m_axi_bready    (bready),
-      .prod_o          (prod),
-      .fail_slot_o     (fail_slot),
-      .fail_later_o    (fail_later),
-      .stopped_o       (stopped),
-      .publish_o       (publish),
-      .b_error_o       (b_error),
-      .outstanding_o   (outstanding),
-      .published_o     (published),
-      .axi_err_o       (axi_err),
-      .drop_add_o      (axi_drop_add),
-      .busy_o          (axi_busy)
+      .TAG_W   (TAG_W),
+      .IDX_W   (IDX_W),
+      .RING_W  (RING_W)
+  ) u_rec (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rg_ch_enable_i      (ch_enable),
+      .rg_ring_base_i      (base_q),
+      .rg_ring_size_i      (size_q),
+      .rg_ring_enable_i    (reg_en_q),
+      .rg_ring_start_i     (reg_start_q),
+      .rg_ring_cons_i      (cons_q),
+      .pa_valid_i          (pa_valid),
+      .pa_ready_o          (pa_ready),
+      .pa_abort_i          (pa_abort),
+      .pa_ch_i             (pa_ch),
+      .pa_tag_i            (pa_tag),
+      .pa_msg_idx_i        (pa_idx),
+      .pa_count_i          (pa_cnt),
+      .pa_rate_i           (2'b00),
+      .pa_spare_i          (1'b0),
+      .pa_bits_i           (pa_bits),
+      .pa_crc_ok_i         (1'b1),
+      .pa_crc_value_i      (32'd0),
+      .pa_bit_errors_i     (16'd0),
+      .pa_lock_i           (1'b1),
+      .pa_alarm_i          (1'b0),
+      .pa_time_i           (64'd0),
+      .pa_freq_i           (16'd0),
+      .pa_snr_i            (16'd0),
+      .pa_bseq_i           ({{(16 - BSEQ_W) {1'b0}}, pa_bseq}),
+      .m_axi_awid          (awid),
+      .m_axi_awaddr        (awaddr),
+      .m_axi_awlen         (awlen),
+      .m_axi_awsize        (awsize),
+      .m_axi_awburst       (awburst),
+      .m_axi_awcache       (awcache),
+      .m_axi_awprot        (awprot),
+      .m_axi_awvalid       (awvalid),
+      .m_axi_awready       (awready),
+      .m_axi_wdata         (wdata),
+      .m_axi_wstrb         (wstrb),
+      .m_axi_wlast         (wlast),
+      .m_axi_wvalid        (wvalid),
+      .m_axi_wready        (wready),
+      .m_axi_bid           (4'h0),
+      .m_axi_bresp         (bresp),
+      .m_axi_bvalid        (bvalid),
+      .m_axi_bready        (bready),
+      .rc_ring_prod_o      (prod),
+      .rc_ring_fail_slot_o (fail_slot),
+      .rc_ring_fail_later_o(fail_later),
+      .rc_ring_rsvd_o      (reserved),
+      .rc_ring_idle_o      (ring_idle),
+      .rc_ring_stopped_o   (stopped_out),
+      .rc_published_o      (published),
+      .rc_axi_err_o        (axi_err),
+      .rc_drop_o           (drop),
+      .rc_st_valid_o       (stat_valid),
+      .rc_st_ch_o          (stat_ch),
+      .rc_st_id_o          (stat_id),
+      .rc_st_inc_o         (stat_inc),
+      .rc_busy_o           (busy)
   );
-
-  assign ring_idle = (outstanding == {OUT_W{1'b0}}) && q_empty && !stop_proc_q;
 
   // fields of the record at launch
   wire q_rec_ch = q_record[CH_LSB];
   wire [IDX_W-1:0] q_rec_idx = q_record[IDX_LSB+:IDX_W];
   wire [IDX_W-1:0] q_rec_count = q_record[COUNT_LSB+:IDX_W];
   wire [BSEQ_W-1:0] q_rec_bseq = q_record[BSEQ_LSB+:BSEQ_W];
-  wire [RING_W-1:0] slot = u_axi.slot_q;
+  wire [RING_W-1:0] slot = u_rec.u_axi.slot_q;
   wire [RING_W-1:0] free = (cons_q == prod) ? (size_q - 1'b1) : (ring_distance(
       prod, cons_q
   ) - 1'b1);
+
+  // records waiting in the ring stage and the queue
+  wire st_valid = u_rec.u_adm.in_valid_q;
+  wire st_killed = u_rec.u_adm.in_killed_q;
+  wire st_abort = u_rec.u_adm.in_abort_q;
+  wire [CH_W-1:0] st_ch = u_rec.u_adm.in_ch_q;
+  wire [TAG_W-1:0] st_tag = u_rec.u_adm.in_tag_q;
+  wire [IDX_W-1:0] st_idx = u_rec.u_adm.in_idx_q;
+  wire [IDX_W-1:0] st_cnt = u_rec.u_adm.in_count_q;
+  wire [BSEQ_W-1:0] st_bseq = u_rec.u_adm.in_bseq_q[BSEQ_W-1:0];
+
+  reg qe_live[0:QUEUE_DEPTH-1];
+  reg [CH_W-1:0] qe_ch[0:QUEUE_DEPTH-1];
+  reg qe_last[0:QUEUE_DEPTH-1];
+  reg [IDX_W-1:0] qe_idx[0:QUEUE_DEPTH-1];
+  reg [IDX_W-1:0] qe_cnt[0:QUEUE_DEPTH-1];
+  reg [BSEQ_W-1:0] qe_bseq[0:QUEUE_DEPTH-1];
+  integer q;
+  always @(*) begin
+    for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
+      qe_live[q] = q_entry_live[q];
+      qe_ch[q]   = q_entry_ch[q];
+      qe_last[q] = q_entry_last[q];
+      qe_idx[q]  = u_rec.u_queue.data_q[q][IMG_IDX_LSB+:IDX_W];
+      qe_cnt[q]  = u_rec.u_queue.data_q[q][IMG_COUNT_LSB+:IDX_W];
+      qe_bseq[q] = u_rec.u_queue.data_q[q][IMG_BSEQ_LSB+:BSEQ_W];
+    end
+  end
 
   // launched records per channel
   reg seen_q[0:NCH-1];
@@ -399,34 +349,44 @@ module rb_rec_fv (
   reg [BSEQ_W-1:0] last_bseq_q[0:NCH-1];
   reg [BURSTS-1:0] cut_q[0:NCH-1];
   reg [BURSTS-1:0] first_q[0:NCH-1];
+  reg [BURSTS-1:0] final_q[0:NCH-1];
   reg [BURSTS-1:0] dropped_q[0:NCH-1];
   reg [BURSTS-1:0] done_q[0:NCH-1];
   reg [BSEQ_W-1:0] adm_bseq_q[0:NCH-1];
+  reg [IDX_W-1:0] adm_cnt_q[0:NCH-1];
 
-  // writes in flight, in issue order
+  // burst numbers of the writes in flight, beside the unit's own table
   reg [BSEQ_W-1:0] fl_bseq_q[0:MAX_OUT-1];
-  reg fl_ch_q[0:MAX_OUT-1];
-  reg fl_final_q[0:MAX_OUT-1];
-  reg [1:0] fl_wr_q;
-  reg [1:0] fl_rd_q;
+  wire [1:0] out_rd = u_rec.u_axi.out_rd_q;
+  wire [1:0] out_wr = u_rec.u_axi.out_wr_q;
+  wire [MAX_OUT-1:0] out_valid = u_rec.u_axi.out_valid_q;
+  wire [MAX_OUT-1:0] out_last = u_rec.u_axi.out_last_q;
+  wire [MAX_OUT-1:0] out_ch = u_rec.u_axi.out_ch_q;
+  wire [IDX_W:0] rem0 = u_rec.u_adm.rem_q[0+:IDX_W+1];
+  wire [IDX_W:0] rem1 = u_rec.u_adm.rem_q[IDX_W+1+:IDX_W+1];
 
-  // The unit's burst numbers are 16 bits and cannot wrap while a record waits, so the three-bit
-  // numbers of the harness are never reused while a record of that number is in the unit.
+  // The unit's burst numbers are 16 bits and cannot wrap while a burst is in the unit, so the
+  // source does not reuse a three-bit number that a record, the burst table or the last launch
+  // still holds.
   reg in_use;
   integer u;
   always @(*) begin
-    in_use = u_adm.in_valid_q && (u_adm.in_ch_q == pa_ch) &&
-             (u_adm.in_bseq_q[BSEQ_W-1:0] == pa_bseq);
+    in_use = st_valid && (st_ch == pa_ch) && (st_bseq == pa_bseq);
     for (u = 0; u < QUEUE_DEPTH; u = u + 1) begin
-      if (u_queue.valid_q[u] && (q_entry_ch[u] == pa_ch) &&
-          (u_queue.data_q[u][BSEQ_LSB+:BSEQ_W] == pa_bseq)) begin
+      if (u_rec.u_queue.valid_q[u] && (qe_ch[u] == pa_ch) && (qe_bseq[u] == pa_bseq)) begin
         in_use = 1'b1;
       end
     end
     for (u = 0; u < MAX_OUT; u = u + 1) begin
-      if (u_axi.out_valid_q[u] && (fl_ch_q[u] == pa_ch) && (fl_bseq_q[u] == pa_bseq)) begin
+      if (out_valid[u] && (out_ch[u] == pa_ch) && (fl_bseq_q[u] == pa_bseq)) begin
         in_use = 1'b1;
       end
+    end
+    if (seen_q[pa_ch] && (last_bseq_q[pa_ch] == pa_bseq)) begin
+      in_use = 1'b1;
+    end
+    if ((u_rec.u_adm.rem_q[pa_ch*(IDX_W+1)+:IDX_W+1] != 0) && (adm_bseq_q[pa_ch] == pa_bseq)) begin
+      in_use = 1'b1;
     end
     if (!init_q && pa_valid && src_new) begin
       assume (!in_use);
@@ -446,9 +406,6 @@ module rb_rec_fv (
       assert ({1'b0, reserved} + {1'b0, ring_distance(cons_seen_q, prod)} <= {1'b0, size_q} - 1'b1);
       assert (stopped || (reserved >= {{(RING_W - OUT_W) {1'b0}}, outstanding}));
 
-      // The ring task leaves out the order and drop-count properties, which only the bounded
-      // check covers.
-`ifndef RING_ONLY
       // records of a burst leave in order, each once, and none is lost unless the burst is cut
       if (launch && (q_rec_idx == {IDX_W{1'b0}})) begin
         assert (!first_q[q_ch][q_rec_bseq]);
@@ -460,10 +417,10 @@ module rb_rec_fv (
         assert (q_rec_idx == last_idx_q[q_ch] + 1'b1);
       end
       if (launch) begin
+        assert (!final_q[q_ch][q_rec_bseq]);
         assert (q_rec_idx <= q_rec_count);
         assert (q_last == (q_rec_idx == q_rec_count));
       end
-`endif
     end
   end
 
@@ -480,17 +437,17 @@ module rb_rec_fv (
     end
 
     // refused at admission
-    if (u_adm.in_fire && u_adm.refuse) begin
-      dc = u_adm.in_ch_q;
-      db = u_adm.in_bseq_q[BSEQ_W-1:0];
+    if (u_rec.u_adm.in_fire && u_rec.u_adm.refuse) begin
+      dc = st_ch;
+      db = st_bseq;
       drop_expect[dc] = drop_expect[dc] + 1'b1;
       drop_hit[dc][db] = 1'b1;
     end
 
     // cut by a stop: the burst still arriving and bursts whose last record waits in the queue
-    if (stop_proc_q) begin
+    if (stop_proc) begin
       for (dc = 0; dc < NCH; dc = dc + 1) begin
-        if (u_adm.rem_q[dc*(IDX_W+1)+:IDX_W+1] != 0) begin
+        if (u_rec.u_adm.rem_q[dc*(IDX_W+1)+:IDX_W+1] != 0) begin
           db = adm_bseq_q[dc];
           drop_expect[dc] = drop_expect[dc] + 1'b1;
           drop_twice[dc] = drop_twice[dc] || drop_hit[dc][db];
@@ -498,9 +455,9 @@ module rb_rec_fv (
         end
       end
       for (de = 0; de < QUEUE_DEPTH; de = de + 1) begin
-        if (q_entry_live[de] && q_entry_last[de]) begin
-          dc = q_entry_ch[de];
-          db = u_queue.data_q[de][BSEQ_LSB+:BSEQ_W];
+        if (qe_live[de] && qe_last[de]) begin
+          dc = qe_ch[de];
+          db = qe_bseq[de];
           drop_expect[dc] = drop_expect[dc] + 1'b1;
           drop_twice[dc] = drop_twice[dc] || drop_hit[dc][db];
           drop_hit[dc][db] = 1'b1;
@@ -511,8 +468,8 @@ module rb_rec_fv (
     // cut by the first error response: bursts whose last record is in flight
     if (b_error && !stopped) begin
       for (de = 0; de < MAX_OUT; de = de + 1) begin
-        if (u_axi.out_valid_q[de] && u_axi.out_last_q[de]) begin
-          dc = u_axi.out_ch_q[de];
+        if (out_valid[de] && out_last[de]) begin
+          dc = out_ch[de];
           db = fl_bseq_q[de];
           drop_expect[dc] = drop_expect[dc] + 1'b1;
           drop_twice[dc] = drop_twice[dc] || drop_hit[dc][db];
@@ -524,18 +481,16 @@ module rb_rec_fv (
 
   // a dropped burst is counted once, and never one whose records were all published
   always @(posedge clk) begin
-`ifndef RING_ONLY
     if (!init_q) begin
       for (c = 0; c < NCH; c = c + 1) begin
         assert ((adm_drop_add[c*PEND_W+:PEND_W] + axi_drop_add[c*PEND_W+:PEND_W]) == drop_expect[c]);
         assert (!drop_twice[c]);
         assert ((drop_hit[c] & (dropped_q[c] | done_q[c])) == {BURSTS{1'b0}});
       end
-      if (publish && fl_final_q[fl_rd_q]) begin
-        assert (!dropped_q[fl_ch_q[fl_rd_q]][fl_bseq_q[fl_rd_q]]);
+      if (publish && out_last[out_rd]) begin
+        assert (!dropped_q[out_ch[out_rd]][fl_bseq_q[out_rd]]);
       end
     end
-`endif
   end
 
   // advance the observers
@@ -548,23 +503,15 @@ module rb_rec_fv (
         last_bseq_q[c] <= {BSEQ_W{1'b0}};
         cut_q[c]       <= {BURSTS{1'b0}};
         first_q[c]     <= {BURSTS{1'b0}};
+        final_q[c]     <= {BURSTS{1'b0}};
         dropped_q[c]   <= {BURSTS{1'b0}};
         done_q[c]      <= {BURSTS{1'b0}};
         adm_bseq_q[c]  <= {BSEQ_W{1'b0}};
+        adm_cnt_q[c]   <= {IDX_W{1'b0}};
       end
-      fl_wr_q <= 2'd0;
-      fl_rd_q <= 2'd0;
     end else begin
       for (c = 0; c < NCH; c = c + 1) begin
         dropped_q[c] <= dropped_q[c] | drop_hit[c];
-
-        // a burst number is reused only after the source has moved past it
-        if (pa_fire && src_new && (pa_ch == c)) begin
-          first_q[c][pa_bseq]   <= 1'b0;
-          cut_q[c][pa_bseq]     <= 1'b0;
-          dropped_q[c][pa_bseq] <= 1'b0;
-          done_q[c][pa_bseq]    <= 1'b0;
-        end
 
         if (launch && (q_ch == c)) begin
           seen_q[c]      <= 1'b1;
@@ -574,32 +521,46 @@ module rb_rec_fv (
           if (q_rec_idx == {IDX_W{1'b0}}) begin
             first_q[c][q_rec_bseq] <= 1'b1;
           end
+          if (q_last) begin
+            final_q[c][q_rec_bseq] <= 1'b1;
+          end
         end
-        if (!ch_enable[c] || stop_proc_q) begin
+        // A stop cuts every burst but one whose first record waits in the ring stage, which
+        // the stage refuses in the next clock.
+        if (!ch_enable[c]) begin
           cut_q[c] <= {BURSTS{1'b1}};
+        end else if (stop_proc) begin
+          cut_q[c] <= {BURSTS{1'b1}};
+          if (st_valid && (st_ch == c) && !st_abort && !st_killed && (st_idx == {IDX_W{1'b0}})) begin
+            cut_q[c][st_bseq] <= cut_q[c][st_bseq];
+          end
         end else if (pa_fire && pa_abort && (pa_ch == c)) begin
           cut_q[c][pa_bseq] <= 1'b1;
         end
-        if (u_adm.in_fire && u_adm.admit && (u_adm.in_ch_q == c)) begin
-          adm_bseq_q[c] <= u_adm.in_bseq_q[BSEQ_W-1:0];
+        // Clear a burst number's flags as the source reuses it. This comes after the stop, so
+        // that a first record entering in the clock of a stop stays uncut: the stage refuses it.
+        if (pa_fire && src_new && (pa_ch == c)) begin
+          first_q[c][pa_bseq]   <= 1'b0;
+          final_q[c][pa_bseq]   <= 1'b0;
+          cut_q[c][pa_bseq]     <= 1'b0;
+          dropped_q[c][pa_bseq] <= 1'b0;
+          done_q[c][pa_bseq]    <= 1'b0;
+        end
+
+        if (u_rec.u_adm.in_fire && u_rec.u_adm.admit && (st_ch == c)) begin
+          adm_bseq_q[c] <= st_bseq;
+          adm_cnt_q[c]  <= st_cnt;
         end
       end
 
       if (launch) begin
-        fl_bseq_q[fl_wr_q]  <= q_rec_bseq;
-        fl_ch_q[fl_wr_q]    <= q_ch;
-        fl_final_q[fl_wr_q] <= q_last;
-        fl_wr_q             <= fl_wr_q + 1'b1;
+        fl_bseq_q[out_wr] <= q_rec_bseq;
       end
-      if (b_fire) begin
-        fl_rd_q <= fl_rd_q + 1'b1;
-        if (publish && fl_final_q[fl_rd_q]) begin
-          done_q[fl_ch_q[fl_rd_q]][fl_bseq_q[fl_rd_q]] <= 1'b1;
-        end
+      if (b_fire && publish && out_last[out_rd]) begin
+        done_q[out_ch[out_rd]][fl_bseq_q[out_rd]] <= 1'b1;
       end
     end
   end
-
 
   // Invariants that make the ring properties inductive: the ring indices, the outstanding
   // writes and the reservations agree with the units' state.
@@ -616,62 +577,291 @@ module rb_rec_fv (
   always @(*) begin
     rem_sum = 4'd0;
     for (ic = 0; ic < NCH; ic = ic + 1) begin
-      rem_sum = rem_sum + u_adm.rem_q[ic*(IDX_W+1)+:IDX_W+1];
+      rem_sum = rem_sum + u_rec.u_adm.rem_q[ic*(IDX_W+1)+:IDX_W+1];
     end
-    queue_count = {2'b00, u_queue.valid_q[0]} + {2'b00, u_queue.valid_q[1]};
+    queue_count = {2'b00, u_rec.u_queue.valid_q[0]} + {2'b00, u_rec.u_queue.valid_q[1]};
     out_count   = 3'd0;
     for (ic = 0; ic < MAX_OUT; ic = ic + 1) begin
-      out_count = out_count + u_axi.out_valid_q[ic];
+      out_count = out_count + out_valid[ic];
     end
   end
 
   always @(posedge clk) begin
     if (!init_q) begin
       // ring indices and software's view
-      assert (u_axi.prod_q < size_q && u_axi.slot_q < size_q);
+      assert (u_rec.u_axi.prod_q < size_q && u_rec.u_axi.slot_q < size_q);
       assert (cons_q < size_q && cons_seen_q < size_q);
-      assert (cons_seen_q == u_adm.cons_q);
+      assert (cons_seen_q == u_rec.u_adm.cons_q);
       assert (reg_start_q || (ring_distance(
           cons_seen_q, cons_q
       ) <= ring_distance(
           cons_seen_q, prod
       )));
-      assert (enable_q == ring_enable_prev_q);
+      assert (u_rec.enable_q == ring_enable_prev_q);
 
       // outstanding writes, in order
-      assert (u_axi.out_q == out_count && u_axi.out_q <= MAX_OUT);
-      assert (u_axi.out_wr_q == u_axi.out_rd_q + u_axi.out_q[1:0]);
+      assert (u_rec.u_axi.out_q == out_count && u_rec.u_axi.out_q <= MAX_OUT);
+      assert (out_wr == out_rd + u_rec.u_axi.out_q[1:0]);
       for (ic = 0; ic < MAX_OUT; ic = ic + 1) begin
-        assert (u_axi.out_valid_q[ic] ==
-                (((2'(ic) - u_axi.out_rd_q) < u_axi.out_q[1:0]) || (u_axi.out_q == 3'd4)));
+        assert (out_valid[ic] ==
+                (((2'(ic) - out_rd) < u_rec.u_axi.out_q[1:0]) || (u_rec.u_axi.out_q == 3'd4)));
       end
-      assert (aw_pend_q == u_axi.out_q - u_axi.awvalid_q);
-      assert (w_pend_q == u_axi.out_q - u_axi.w_busy_q);
-      assert (!u_axi.awvalid_q || (u_axi.out_q != 0));
-      assert (!u_axi.w_busy_q || (u_axi.out_q != 0));
+      assert (aw_pend_q == u_rec.u_axi.out_q - u_rec.u_axi.awvalid_q);
+      assert (w_pend_q == u_rec.u_axi.out_q - u_rec.u_axi.w_busy_q);
+      assert (!u_rec.u_axi.awvalid_q || (u_rec.u_axi.out_q != 0));
+      assert (!u_rec.u_axi.w_busy_q || (u_rec.u_axi.out_q != 0));
 
       // record queue
-      assert (u_queue.wr_ptr_q == u_queue.rd_ptr_q + queue_count[0]);
-      assert ((queue_count == 0) || u_queue.valid_q[u_queue.rd_ptr_q]);
+      assert (u_rec.u_queue.wr_ptr_q == u_rec.u_queue.rd_ptr_q + queue_count[0]);
+      assert ((queue_count == 0) || u_rec.u_queue.valid_q[u_rec.u_queue.rd_ptr_q]);
       for (ic = 0; ic < QUEUE_DEPTH; ic = ic + 1) begin
-        if (u_queue.valid_q[ic]) begin
-          assert (u_queue.data_q[ic][CH_LSB] == q_entry_ch[ic]);
+        if (u_rec.u_queue.valid_q[ic]) begin
+          assert (u_rec.u_queue.data_q[ic][IMG_CH_LSB] == qe_ch[ic]);
         end
       end
 
       // reservations: records still to come, waiting and in flight
-      if (!reg_en_q && !enable_q && !stop_proc_q) begin
+      if (!reg_en_q && !u_rec.enable_q && !stop_proc) begin
         assert (rem_sum == 0 && queue_count == 0);
       end
-      if (!u_axi.stopped_q) begin
-        assert (u_axi.slot_q == ((u_axi.prod_q + u_axi.out_q >= size_q) ?
-            (u_axi.prod_q + u_axi.out_q - size_q) : (u_axi.prod_q + u_axi.out_q)));
+      if (!u_rec.u_axi.stopped_q) begin
+        assert (u_rec.u_axi.slot_q == ((u_rec.u_axi.prod_q + u_rec.u_axi.out_q >= size_q) ?
+            (u_rec.u_axi.prod_q + u_rec.u_axi.out_q - size_q) : (u_rec.u_axi.prod_q + u_rec.u_axi.out_q)));
       end
-      if (!stop_proc_q && !u_axi.stopped_q) begin
-        assert ({1'b0, reserved} == {1'b0, rem_sum} + queue_count + u_axi.out_q);
+      if (!stop_proc && !u_rec.u_axi.stopped_q) begin
+        assert ({1'b0, reserved} == {1'b0, rem_sum} + queue_count + u_rec.u_axi.out_q);
       end
-      if (!stop_proc_q && u_axi.stopped_q) begin
+      if (!stop_proc && u_rec.u_axi.stopped_q) begin
         assert (reserved == 0 && rem_sum == 0 && queue_count == 0);
+      end
+    end
+  end
+
+  // Invariants that make the order and drop properties inductive. Each channel's records form a
+  // chain from its last launch through the queue to the ring stage, the burst table agrees with
+  // the chain and the source, and the burst flags agree with the records still in the unit.
+  function automatic follows;
+    input [BSEQ_W-1:0] prev_bseq;
+    input [IDX_W-1:0] prev_idx;
+    input [IDX_W-1:0] prev_cnt;
+    input prev_cut;
+    input [BSEQ_W-1:0] next_bseq;
+    input [IDX_W-1:0] next_idx;
+    input [IDX_W-1:0] next_cnt;
+    begin
+      if (next_idx != {IDX_W{1'b0}}) begin
+        follows = (next_bseq == prev_bseq) && (next_idx == prev_idx + 1'b1) && (next_cnt == prev_cnt);
+      end else begin
+        follows = ((prev_idx == prev_cnt) || prev_cut) && (next_bseq != prev_bseq);
+      end
+    end
+  endfunction
+
+  reg              chain_ok    [0:NCH-1];
+  reg              pred_valid  [0:NCH-1];
+  reg [BSEQ_W-1:0] pred_bseq   [0:NCH-1];
+  reg [ IDX_W-1:0] pred_idx    [0:NCH-1];
+  reg [ IDX_W-1:0] pred_cnt    [0:NCH-1];
+  reg [   IDX_W:0] rem         [0:NCH-1];
+  reg              newest_valid[0:NCH-1];
+  reg [BSEQ_W-1:0] newest_bseq [0:NCH-1];
+  reg              newest_last [0:NCH-1];
+  integer ch, j, e, k;
+  integer ae, ak, aj;
+  always @(*) begin
+    for (ch = 0; ch < NCH; ch = ch + 1) begin
+      rem[ch] = u_rec.u_adm.rem_q[ch*(IDX_W+1)+:IDX_W+1];
+      chain_ok[ch] = 1'b1;
+      pred_valid[ch] = seen_q[ch];
+      pred_bseq[ch] = last_bseq_q[ch];
+      pred_idx[ch] = last_idx_q[ch];
+      pred_cnt[ch] = last_cnt_q[ch];
+      for (j = 0; j < QUEUE_DEPTH; j = j + 1) begin
+        e = (u_rec.u_queue.rd_ptr_q + j) % QUEUE_DEPTH;
+        if (qe_live[e] && (qe_ch[e] == ch)) begin
+          if (pred_valid[ch]) begin
+            chain_ok[ch] = chain_ok[ch] && follows(
+              pred_bseq[ch],
+              pred_idx[ch],
+              pred_cnt[ch],
+              cut_q[ch][pred_bseq[ch]],
+              qe_bseq[e],
+              qe_idx[e],
+              qe_cnt[e]
+            );
+          end else begin
+            chain_ok[ch] = chain_ok[ch] && (qe_idx[e] == {IDX_W{1'b0}});
+          end
+          pred_valid[ch] = 1'b1;
+          pred_bseq[ch]  = qe_bseq[e];
+          pred_idx[ch]   = qe_idx[e];
+          pred_cnt[ch]   = qe_cnt[e];
+        end
+      end
+      newest_valid[ch] = 1'b0;
+      newest_bseq[ch]  = {BSEQ_W{1'b0}};
+      newest_last[ch]  = 1'b0;
+      for (j = 0; j < MAX_OUT; j = j + 1) begin
+        k = (out_rd + j) % MAX_OUT;
+        if (out_valid[k] && (out_ch[k] == ch)) begin
+          newest_valid[ch] = 1'b1;
+          newest_bseq[ch]  = fl_bseq_q[k];
+          newest_last[ch]  = out_last[k];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!init_q) begin
+      for (c = 0; c < NCH; c = c + 1) begin
+        // burst flags
+        assert ((final_q[c] & ~first_q[c]) == {BURSTS{1'b0}});
+        assert ((done_q[c] & ~final_q[c]) == {BURSTS{1'b0}});
+
+        // last launch and the chain behind it
+        if (seen_q[c]) begin
+          assert (last_idx_q[c] <= last_cnt_q[c]);
+          assert (first_q[c][last_bseq_q[c]]);
+          assert (final_q[c][last_bseq_q[c]] == (last_idx_q[c] == last_cnt_q[c]));
+        end
+        assert (chain_ok[c]);
+        if (pred_valid[c] && (pred_idx[c] != pred_cnt[c]) && !cut_q[c][pred_bseq[c]]) begin
+          assert ((rem[c] != 0) && (adm_bseq_q[c] == pred_bseq[c]));
+          if (st_valid && (st_ch == c)) begin
+            assert (!st_abort && (st_bseq == pred_bseq[c]) && (st_idx == pred_idx[c] + 1'b1) &&
+                    (st_cnt == pred_cnt[c]));
+          end else begin
+            assert (src_open_q[c] && (src_bseq_q[c] == pred_bseq[c]) &&
+                    (src_idx_q[c] == pred_idx[c] + 1'b1) && (src_count_q[c] == pred_cnt[c]));
+          end
+        end
+
+        // writes in flight
+        if (newest_valid[c]) begin
+          assert (seen_q[c] && (newest_bseq[c] == last_bseq_q[c]));
+          assert (newest_last[c] == (last_idx_q[c] == last_cnt_q[c]));
+        end
+
+        // burst table
+        if (rem[c] != 0) begin
+          assert (rem[c] <= {1'b0, adm_cnt_q[c]});
+          assert (!final_q[c][adm_bseq_q[c]] && !dropped_q[c][adm_bseq_q[c]] &&
+                  !done_q[c][adm_bseq_q[c]]);
+          if (cut_q[c][adm_bseq_q[c]]) begin
+            assert (!(src_open_q[c] && (src_bseq_q[c] == adm_bseq_q[c])));
+            assert (!(st_valid && (st_ch == c) && !st_killed && !st_abort && (st_bseq == adm_bseq_q[c])));
+          end else begin
+            assert (pred_valid[c] && (pred_bseq[c] == adm_bseq_q[c]) && (pred_cnt[c] == adm_cnt_q[c]) &&
+                    ({1'b0, pred_idx[c]} + rem[c] == {1'b0, adm_cnt_q[c]}));
+          end
+        end
+
+        // source
+        if (st_valid && (st_ch == c)) begin
+          assert ((st_bseq == src_bseq_q[c]) && (st_tag == src_tag_q[c]) && (st_cnt == src_count_q[c]) &&
+                  (st_idx + 1'b1 == src_idx_q[c]));
+          if (!src_open_q[c] && !st_abort) begin
+            assert ((st_idx == st_cnt) || cut_q[c][st_bseq]);
+          end
+        end
+        if (src_owed_q[c]) begin
+          assert (!src_open_q[c] && cut_q[c][src_bseq_q[c]]);
+          assert ((src_idx_q[c] <= src_count_q[c]) && (src_idx_q[c] != {IDX_W{1'b0}}));
+          if (!(st_valid && (st_ch == c))) begin
+            assert (u_rec.u_adm.tag_q[c*TAG_W+:TAG_W] == src_tag_q[c]);
+          end
+        end
+        if (src_open_q[c]) begin
+          assert ((src_idx_q[c] <= src_count_q[c]) && (src_idx_q[c] != {IDX_W{1'b0}}));
+          if (st_valid && (st_ch == c)) begin
+            assert (!st_abort && (st_bseq == src_bseq_q[c]) && (st_cnt == src_count_q[c]) &&
+                    (st_idx + 1'b1 == src_idx_q[c]) && (st_tag == src_tag_q[c]));
+          end else begin
+            assert (u_rec.u_adm.tag_q[c*TAG_W+:TAG_W] == src_tag_q[c]);
+            if (rem[c] != 0) begin
+              assert ((adm_bseq_q[c] == src_bseq_q[c]) && (adm_cnt_q[c] == src_count_q[c]) &&
+                      ({1'b0, src_idx_q[c]} + rem[c] == {1'b0, adm_cnt_q[c]} + 1'b1));
+            end
+          end
+        end else if ((rem[c] != 0) && !(st_valid && (st_ch == c) && !st_abort &&
+                                        (st_idx != {IDX_W{1'b0}}))) begin
+          assert (cut_q[c][adm_bseq_q[c]]);
+        end
+      end
+
+      // ring stage
+      if (st_valid) begin
+        assert (st_idx <= st_cnt);
+        assert (!st_killed || cut_q[st_ch][st_bseq]);
+        if (st_abort) begin
+          assert (cut_q[st_ch][st_bseq]);
+          assert (u_rec.u_adm.tag_q[st_ch*TAG_W+:TAG_W] == st_tag);
+        end else if (st_idx != {IDX_W{1'b0}}) begin
+          assert (u_rec.u_adm.tag_q[st_ch*TAG_W+:TAG_W] == st_tag);
+          if (rem[st_ch] != 0) begin
+            assert ((st_bseq == adm_bseq_q[st_ch]) && (st_cnt == adm_cnt_q[st_ch]) &&
+                    ({1'b0, st_idx} + rem[st_ch] == {1'b0, adm_cnt_q[st_ch]} + 1'b1));
+          end
+        end else begin
+          assert (st_killed || !cut_q[st_ch][st_bseq]);
+          assert (!first_q[st_ch][st_bseq] && !final_q[st_ch][st_bseq] &&
+                  !dropped_q[st_ch][st_bseq] && !done_q[st_ch][st_bseq]);
+          assert ((rem[st_ch] == 0) || (st_bseq != adm_bseq_q[st_ch]));
+          assert (!seen_q[st_ch] || (st_bseq != last_bseq_q[st_ch]));
+          if (!st_killed && pred_valid[st_ch]) begin
+            assert ((pred_idx[st_ch] == pred_cnt[st_ch]) || cut_q[st_ch][pred_bseq[st_ch]]);
+            assert (st_bseq != pred_bseq[st_ch]);
+          end
+          for (ae = 0; ae < QUEUE_DEPTH; ae = ae + 1) begin
+            if (u_rec.u_queue.valid_q[ae] && (qe_ch[ae] == st_ch)) begin
+              assert (qe_bseq[ae] != st_bseq);
+            end
+          end
+          for (ak = 0; ak < MAX_OUT; ak = ak + 1) begin
+            if (out_valid[ak] && (out_ch[ak] == st_ch)) begin
+              assert (fl_bseq_q[ak] != st_bseq);
+            end
+          end
+        end
+      end
+
+      // queue entries
+      for (ae = 0; ae < QUEUE_DEPTH; ae = ae + 1) begin
+        if (u_rec.u_queue.valid_q[ae]) begin
+          assert (qe_idx[ae] <= qe_cnt[ae]);
+          assert (qe_live[ae] || cut_q[qe_ch[ae]][qe_bseq[ae]]);
+          assert (qe_last[ae] == (qe_idx[ae] == qe_cnt[ae]));
+        end
+        if (qe_live[ae]) begin
+          assert (!final_q[qe_ch[ae]][qe_bseq[ae]] && !dropped_q[qe_ch[ae]][qe_bseq[ae]]);
+          if (qe_idx[ae] == {IDX_W{1'b0}}) begin
+            assert (!first_q[qe_ch[ae]][qe_bseq[ae]]);
+          end
+          if (qe_last[ae] && (rem[qe_ch[ae]] != 0)) begin
+            assert (qe_bseq[ae] != adm_bseq_q[qe_ch[ae]]);
+          end
+        end
+      end
+
+      // writes in flight
+      for (ak = 0; ak < MAX_OUT; ak = ak + 1) begin
+        if (out_valid[ak]) begin
+          assert (first_q[out_ch[ak]][fl_bseq_q[ak]] && !done_q[out_ch[ak]][fl_bseq_q[ak]]);
+          if (out_last[ak]) begin
+            assert (final_q[out_ch[ak]][fl_bseq_q[ak]]);
+            assert (stopped || !dropped_q[out_ch[ak]][fl_bseq_q[ak]]);
+          end
+          if (rem[out_ch[ak]] != 0 && (fl_bseq_q[ak] == adm_bseq_q[out_ch[ak]])) begin
+            assert (!out_last[ak]);
+          end
+        end
+        for (aj = 0; aj < MAX_OUT; aj = aj + 1) begin
+          if ((2'(ak - out_rd) < 2'(aj - out_rd)) && out_valid[ak] && out_valid[aj] && out_last[ak] &&
+              (out_ch[ak] == out_ch[aj])) begin
+            assert (fl_bseq_q[ak] != fl_bseq_q[aj]);
+          end
+        end
       end
     end
   end
@@ -679,11 +869,12 @@ module rb_rec_fv (
   // reachable cases
   always @(posedge clk) begin
     if (!init_q) begin
-      cover (publish && fl_final_q[fl_rd_q]);
+      cover (publish && out_last[out_rd]);
       cover (b_error && (outstanding > 1));
-      cover (u_adm.in_fire && u_adm.refuse);
-      cover (stop_proc_q && (u_adm.rem_q != 0));
+      cover (u_rec.u_adm.in_fire && u_rec.u_adm.refuse);
+      cover (stop_proc && (u_rec.u_adm.rem_q != 0));
       cover (launch && (slot != prod));
+      cover (u_rec.u_adm.in_fire && st_abort && u_rec.u_adm.tag_hit && (rem[st_ch] != 0));
     end
   end
 
