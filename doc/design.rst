@@ -888,7 +888,10 @@ errors, keeps two bursts of burst information per channel, and runs the alarm wi
 each 64-byte record and writes it as one four-beat burst with up to four writes outstanding. The
 producer index moves in slot order over records whose response was OKAY. A stop or an error
 response marks every admitted burst dropped, so a burst that spans a ring restart never writes
-outside a reservation.
+outside a reservation. The channel count and the tag, message index and ring index widths are
+parameters whose defaults are the block's values. The records proof instantiates ``rb_rec`` at two
+channels and 4-bit ring indices, and the test plan's section on formal proofs lists what it
+assumes of the parity unit and of the AXI4 subordinate.
 
 ``rb_reg`` holds the registers, increments the statistics counters through per-port queues and a
 read-modify-write pipeline with forwarding into one 640-entry RAM, sweeps that RAM after reset,

@@ -949,20 +949,17 @@ every top-level test checks them at full size, with the exceptions given below.
      - cover, depth 16
      - final chunk after earlier ones, both kinds of marker, a discarded ticket, a chunk issued
        from the burst-end queue
-   * - ``rb_rec`` ``ring``
-     - admission, record queue and AXI4 manager at 2 channels, ring of 4 to 8 slots, bursts of
-       1 to 4 records, at most 4 writes outstanding
-     - k-induction, depth 4 (Yices)
-     - the ring properties below (free slots and reservations), with their supporting invariants
-   * - ``rb_rec`` ``bmc``
-     - as ``ring``
-     - bounded model check from reset, depth 10 (ABC ``bmc3``)
-     - all properties below
+   * - ``rb_rec`` ``prove``
+     - ``rb_rec`` at 2 channels, ring of 4 to 8 slots, 2-bit tags, bursts of 1 to 4 records,
+       at most 4 writes outstanding
+     - k-induction, depth 3 (Bitwuzla)
+     - all the records properties below, with the invariants that make them inductive
    * - ``rb_rec`` ``cover``
-     - as ``ring``
-     - cover, depth 14
+     - as ``prove``
+     - cover, depth 14 (Yices)
      - a complete burst published, an error response with writes outstanding, a refused burst, a
-       stop that cuts an admitted burst, a write launched while an earlier one is unanswered
+       stop that cuts an admitted burst, a write launched while an earlier one is unanswered, an
+       abort marker that returns a reservation
 
 The ``bound`` task takes the assertions of the ``prove`` task as assumptions. That is sound
 because ``prove`` shows them in every reachable state, and ``bound`` only narrows the inputs. It
@@ -979,37 +976,55 @@ or a marker for as long as they keep coming. The check without the spacing found
 marker of channel 3 waits 24 clocks, 30 clocks after reset. In the design two descriptors of one channel are at least a unique
 word and a header apart (96 symbols), so the spacing stands for that limit.
 
-The records harness drives the units with a parity-side source and an AXI4 subordinate. The
-source sends, per channel, bursts of 1 to 4 records in index order, or an abort after the first
-record, and nothing for a disabled channel. The subordinate stalls the address and data channels
-at will and may return SLVERR or hold a response for any time, but answers only a write whose
-address and last beat have both arrived. Software moves ``RING_CONS`` forward over published
-records only, and restarts the ring only from idle. The ``ring`` task proves the first two items
-below in every reachable state. It also proves the invariants that make them inductive: the
-write slot is ``RING_PROD`` plus the outstanding writes while the ring runs, and ``RING_RSVD`` is
-the sum of the records still to come for admitted bursts, the records waiting in the queue and
-the outstanding writes. Up to the depth of the ``bmc`` task, the harness checks that:
+The records harness instantiates ``rb_rec`` itself, with its channel count, tag, message index
+and ring index widths set to the small values above, and drives it with a parity-side source and
+an AXI4 subordinate. What it assumes of them is the whole of what the proof rests on:
+
+- The source sends, per channel, bursts of 1 to 4 records in index order with one tag and burst
+  number, and may end a burst early with an abort marker after its first record. It sends
+  nothing for a disabled channel, except the abort marker of a burst that the disable cut, which
+  may follow at any later time unless the channel's next burst starts first.
+- The source does not reuse a burst number that the ring stage, the queue, a write in flight,
+  the burst table or the last launch of the channel still holds. The harness cuts the unit's
+  16-bit burst number to 3 bits, and the full-width number cannot wrap while a burst is in the
+  unit.
+- The subordinate stalls the address and data channels at will and may return SLVERR or hold a
+  response for any time, but answers only a write whose address and last beat have both arrived.
+- Software moves ``RING_CONS`` forward over published records only, never changes ``RING_SIZE``
+  or ``RING_BASE``, and restarts the ring only from idle.
+
+The message bits are left free. The ``prove`` task shows in every reachable state that:
 
 - every write goes to a slot from ``RING_PROD`` up to the slot before ``RING_CONS``, so it never
   touches a record that software has not read, and the ring never fills completely;
 - ``RING_RSVD`` plus the unread records never exceeds ``RING_SIZE`` − 1, and covers every
   outstanding write while the ring runs;
-- the records of each burst are written in index order and each once, and a channel's next burst
-  starts only after the previous one was written in full or was cut by an abort, a disable, a
-  stop or an error response;
+- the records of each burst are written in index order and each once, with the last-record flag
+  on the last one only, no burst's first record is written twice and no record follows a burst's
+  last one, and a channel's next burst starts only after the previous one was written in full or
+  was cut by an abort, a disable, a stop or an error response;
 - each dropped-burst count is attributed to one burst (refused at admission, cut by a stop, or
-  ending in a write at or after a failed one), no burst is counted twice, and no burst whose last
-  record was published is counted.
+  ending in a write at or after a failed one), no burst is counted twice, no burst whose last
+  record was published is counted, and the last record of a counted burst is never published.
 
-The message bits are left free. The unit's 16-bit burst number is cut to 3 bits in the harness,
-so the source is kept from reusing a number while a record with it is still in the unit, which
-the full-width number guarantees. The top-level glue of the records unit (the clock of delay on
-a stop and the sum of the drop counts) is restated in the harness, not read from ``rb_rec``.
+The invariants that close the induction state that each channel's records form a chain from its
+last launch through the queue to the ring stage, that the burst table's remaining count, tag and
+burst agree with that chain and with the source, that the write slot is ``RING_PROD`` plus the
+outstanding writes while the ring runs, and that ``RING_RSVD`` is the sum of the records still to
+come for admitted bursts, the records waiting in the queue and the outstanding writes. The proof
+does not cover that a disabled channel's waiting records are discarded rather than written: a
+copy of the queue that never marks them still passes it.
 
-In simulation, ``rb_rec_chk`` checks the first three items as ``a_ring_slot``,
-``a_reserved_free``, ``a_record_order`` and ``a_record_complete``. It checks the drop count only
-as a total (``a_drop_once``): no channel counts more dropped bursts than bursts that reached the
-ring stage. ``rb_dec_chk`` holds its own reference of the scheduler with the ordering properties,
+In simulation, ``rb_rec_chk`` checks these properties at full size as ``a_ring_slot``,
+``a_reserved_free``, ``a_reserved_outstanding``, ``a_record_order``, ``a_record_complete``,
+``a_last_flag``, ``a_first_once``, ``a_after_final``, ``a_drop_attributed``, ``a_drop_twice`` and
+``a_published_dropped``, and bounds the drop count by the bursts that reached the ring stage
+(``a_drop_once``). An abort marker carries no burst sequence number, so ``a_record_complete``
+excuses every open burst of the channel after a marker, until one of them completes. The checker
+keeps its burst flags by the low 8 bits of the burst sequence number, which is enough because
+the unit holds at most seven records.
+
+``rb_dec_chk`` holds its own reference of the scheduler with the ordering properties,
 and ``a_bounded`` bounds the wait of a chunk or marker in issue opportunities, not in clocks,
 because the lanes and the datapath of the full design are not spaced as in the harness.
 

@@ -39,6 +39,7 @@ module rb_rec_fv (
   localparam IDX_LSB = 360;
   localparam COUNT_LSB = 363;
   localparam BSEQ_LSB = 384;
+  // the same fields in the queue's image, which leaves out the sequence word
   localparam IMG_CH_LSB = CH_LSB - SEQ_W;
   localparam IMG_BSEQ_LSB = BSEQ_LSB - SEQ_W;
   localparam IMG_IDX_LSB = IDX_LSB - SEQ_W;

@@ -285,7 +285,25 @@ bind rb_rec rb_rec_chk u_rec_chk (
     .head_ch      (q_ch),
     .head_idx     (q_record[362:360]),
     .head_count   (q_record[365:363]),
-    .head_bseq    (q_record[399:384])
+    .head_bseq    (q_record[399:384]),
+    .head_last    (q_last),
+    .outstanding  (outstanding),
+    .publish      (publish),
+    .pa_bseq      (pa_bseq_i),
+    .pa_idx       (pa_msg_idx_i),
+    .refuse       (u_adm.in_fire && u_adm.refuse),
+    .admit        (u_adm.in_fire && u_adm.admit),
+    .in_bseq      (u_adm.in_bseq_q),
+    .rem          (u_adm.rem_q),
+    .queue_live   (q_entry_live),
+    .queue_last   (q_entry_last),
+    .queue_ch     (q_entry_ch),
+    .queue_bseq   ({u_queue.data_q[1][367:352], u_queue.data_q[0][367:352]}),
+    .out_valid    (u_axi.out_valid_q),
+    .out_last     (u_axi.out_last_q),
+    .out_ch       (u_axi.out_ch_q),
+    .out_wr       (u_axi.out_wr_q),
+    .out_rd       (u_axi.out_rd_q)
 );
 
 bind rb_sbuf rb_sbuf_chk u_sbuf_chk (

@@ -53,7 +53,25 @@ module rb_rec_chk #(
     input logic [                5:0] head_ch,
     input logic [                2:0] head_idx,
     input logic [                2:0] head_count,
-    input logic [               15:0] head_bseq
+    input logic [               15:0] head_bseq,
+    input logic                       head_last,
+    input logic [                2:0] outstanding,
+    input logic                       publish,
+    input logic [               15:0] pa_bseq,
+    input logic [                2:0] pa_idx,
+    input logic                       refuse,
+    input logic                       admit,
+    input logic [               15:0] in_bseq,
+    input logic [     CHANNELS*4-1:0] rem,
+    input logic [                1:0] queue_live,
+    input logic [                1:0] queue_last,
+    input logic [               11:0] queue_ch,
+    input logic [               31:0] queue_bseq,
+    input logic [MAX_OUTSTANDING-1:0] out_valid,
+    input logic [MAX_OUTSTANDING-1:0] out_last,
+    input logic [               23:0] out_ch,
+    input logic [                1:0] out_wr,
+    input logic [                1:0] out_rd
 );
 
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -292,7 +310,9 @@ module rb_rec_chk #(
 
   // writes go only to free slots, and reservations fit in them
   property p_ring_slot;
-    @(posedge clk) disable iff (!rst_n) launch |-> ring_distance(int'(prod), int'(slot)) < free_slots;
+    @(posedge clk) disable iff (!rst_n) launch |-> ring_distance(
+        int'(prod), int'(slot)
+    ) < free_slots;
   endproperty
 
   property p_reserved_free;
@@ -340,6 +360,197 @@ module rb_rec_chk #(
   a_drop_once :
   assert property (p_drop_once)
   else $error("more dropped bursts than bursts at the ring stage");
+
+  // reservations cover the writes in flight while the ring runs
+  property p_reserved_outstanding;
+    @(posedge clk) disable iff (!rst_n) !stopped |-> 32'(reserved) >= 32'(outstanding);
+  endproperty
+
+  property p_last_flag;
+    @(posedge clk) disable iff (!rst_n) launch |-> head_last == (head_idx == head_count);
+  endproperty
+
+  a_reserved_outstanding :
+  assert property (p_reserved_outstanding)
+  else $error("reservations %0d below the %0d writes in flight", reserved, outstanding);
+
+  a_last_flag :
+  assert property (p_last_flag)
+  else $error("last-record flag wrong on record %0d of %0d", head_idx, head_count);
+
+  // Keep one flag per channel and burst for the first and last records launched, the bursts
+  // counted as dropped and those published in full, indexed by the low eight bits of the burst
+  // sequence number. The unit holds at most seven records, so two bursts of one channel with the
+  // same index are never in it together. A burst's first record clears its flags as it enters,
+  // because sequence numbers start again at 0 when a channel is enabled. A write in flight
+  // carries the channel's enable count, so a write of an earlier enable that completes late does
+  // not mark a burst of the new one.
+  localparam int KeyW = 8;
+  localparam int Bursts = 1 << KeyW;
+  localparam int MaxHits = CHANNELS + 2 + MAX_OUTSTANDING + 1;
+
+  logic unused_bseq_high;
+  assign unused_bseq_high = ^pa_bseq[15:KeyW];
+
+  bit [Bursts-1:0] launched_first[CHANNELS];
+  bit [Bursts-1:0] launched_final[CHANNELS];
+  bit [Bursts-1:0] burst_dropped[CHANNELS];
+  bit [Bursts-1:0] burst_done[CHANNELS];
+  logic [15:0] admitted_bseq[CHANNELS];
+  int unsigned enables[CHANNELS];
+  logic [CHANNELS-1:0] enable_prev;
+  logic [15:0] flight_bseq[MAX_OUTSTANDING];
+  int unsigned flight_enable[MAX_OUTSTANDING];
+
+  int hit_count;
+  int hit_ch[MaxHits];
+  logic [15:0] hit_bseq[MaxHits];
+  int unsigned drop_expect[CHANNELS];
+  logic drop_count_ok;
+  logic drop_twice;
+  logic drop_repeat;
+  logic first_error;
+
+  // attribute every dropped-burst count to one burst
+  always_comb begin
+    first_error = bvalid && bready && bresp_fail && !stopped;
+    hit_count   = 0;
+    for (int i = 0; i < MaxHits; i++) begin
+      hit_ch[i]   = 0;
+      hit_bseq[i] = 16'd0;
+    end
+
+    // refused at admission
+    if (refuse) begin
+      hit_ch[hit_count]   = int'(in_ch);
+      hit_bseq[hit_count] = in_bseq;
+      hit_count++;
+    end
+
+    // cut by a stop: a burst still arriving, and a burst whose last record waits in the queue
+    if (stop_proc) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (rem[c*4+:4] != 4'd0) begin
+          hit_ch[hit_count]   = c;
+          hit_bseq[hit_count] = admitted_bseq[c];
+          hit_count++;
+        end
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (queue_live[e] && queue_last[e]) begin
+          hit_ch[hit_count]   = int'(queue_ch[e*6+:6]);
+          hit_bseq[hit_count] = queue_bseq[e*16+:16];
+          hit_count++;
+        end
+      end
+    end
+
+    // cut by the first error response: a burst whose last record is in flight
+    if (first_error) begin
+      for (int k = 0; k < MAX_OUTSTANDING; k++) begin
+        if (out_valid[k] && out_last[k]) begin
+          hit_ch[hit_count]   = int'(out_ch[k*6+:6]);
+          hit_bseq[hit_count] = flight_bseq[k];
+          hit_count++;
+        end
+      end
+    end
+
+    for (int c = 0; c < CHANNELS; c++) drop_expect[c] = 0;
+    drop_twice  = 1'b0;
+    drop_repeat = 1'b0;
+    for (int i = 0; i < hit_count; i++) begin
+      drop_expect[hit_ch[i]]++;
+      if (burst_dropped[hit_ch[i]][hit_bseq[i][KeyW-1:0]] || burst_done[hit_ch[i]][hit_bseq[i][KeyW-1:0]])
+        drop_repeat = 1'b1;
+      for (int j = i + 1; j < hit_count; j++) begin
+        if (hit_ch[i] == hit_ch[j] && hit_bseq[i] == hit_bseq[j]) drop_twice = 1'b1;
+      end
+    end
+    drop_count_ok = 1'b1;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (int'(drop_add[c*PEND_W+:PEND_W]) != drop_expect[c]) drop_count_ok = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        launched_first[c] <= '0;
+        launched_final[c] <= '0;
+        burst_dropped[c]  <= '0;
+        burst_done[c]     <= '0;
+        enables[c]        <= 0;
+      end
+      enable_prev <= '0;
+    end else begin
+      enable_prev <= ch_enable;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (ch_enable[c] && !enable_prev[c]) enables[c] <= enables[c] + 1;
+      end
+      for (int i = 0; i < hit_count; i++) burst_dropped[hit_ch[i]][hit_bseq[i][KeyW-1:0]] <= 1'b1;
+      if (admit) admitted_bseq[in_ch] <= in_bseq;
+      if (launch) begin
+        flight_bseq[out_wr]   <= head_bseq;
+        flight_enable[out_wr] <= enables[head_ch];
+        if (head_idx == 3'd0) launched_first[head_ch][head_bseq[KeyW-1:0]] <= 1'b1;
+        if (head_last) launched_final[head_ch][head_bseq[KeyW-1:0]] <= 1'b1;
+      end
+      if (publish && out_last[out_rd] && flight_enable[out_rd] == enables[out_ch[out_rd*6+:6]])
+        burst_done[out_ch[out_rd*6+:6]][flight_bseq[out_rd][KeyW-1:0]] <= 1'b1;
+      if (pa_valid && pa_ready && !pa_abort && pa_idx == 3'd0) begin
+        launched_first[pa_ch][pa_bseq[KeyW-1:0]] <= 1'b0;
+        launched_final[pa_ch][pa_bseq[KeyW-1:0]] <= 1'b0;
+        burst_dropped[pa_ch][pa_bseq[KeyW-1:0]]  <= 1'b0;
+        burst_done[pa_ch][pa_bseq[KeyW-1:0]]     <= 1'b0;
+      end
+    end
+  end
+
+  // each record of a burst is launched once: its first record once, and none after its last
+  property p_first_once;
+    @(posedge clk) disable iff (!rst_n) launch && head_idx == 3'd0 |-> !launched_first[head_ch][head_bseq[KeyW-1:0]];
+  endproperty
+
+  property p_after_final;
+    @(posedge clk) disable iff (!rst_n) launch |-> !launched_final[head_ch][head_bseq[KeyW-1:0]];
+  endproperty
+
+  // every dropped-burst count belongs to one burst, which is counted once and never published
+  property p_drop_attributed;
+    @(posedge clk) disable iff (!rst_n) drop_count_ok;
+  endproperty
+
+  property p_drop_twice;
+    @(posedge clk) disable iff (!rst_n) !drop_twice && !drop_repeat;
+  endproperty
+
+  property p_published_dropped;
+    @(posedge clk) disable iff (!rst_n)
+      publish && out_last[out_rd] && flight_enable[out_rd] == enables[out_ch[out_rd*6+:6]]
+      |-> !burst_dropped[out_ch[out_rd*6+:6]][flight_bseq[out_rd][KeyW-1:0]];
+  endproperty
+
+  a_first_once :
+  assert property (p_first_once)
+  else $error("first record of burst %0d on channel %0d launched twice", head_bseq, head_ch);
+
+  a_after_final :
+  assert property (p_after_final)
+  else
+    $error("record %0d of burst %0d on channel %0d after its last", head_idx, head_bseq, head_ch);
+
+  a_drop_attributed :
+  assert property (p_drop_attributed)
+  else $error("dropped-burst count does not match the refused and cut bursts");
+
+  a_drop_twice :
+  assert property (p_drop_twice)
+  else $error("a burst counted as dropped twice, or after it was published in full");
+
+  a_published_dropped :
+  assert property (p_published_dropped)
+  else $error("last record of a dropped burst published");
 
   c_full_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n) launched - responses == MAX_OUTSTANDING);
