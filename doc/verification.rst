@@ -1003,6 +1003,8 @@ The message bits are left free. The ``prove`` task shows in every reachable stat
   on the last one only, no burst's first record is written twice and no record follows a burst's
   last one, and a channel's next burst starts only after the previous one was written in full or
   was cut by an abort, a disable, a stop or an error response;
+- no record of a burst is written after a disable of its channel, even if the channel is enabled
+  again before the record leaves;
 - each dropped-burst count is attributed to one burst (refused at admission, cut by a stop, or
   ending in a write at or after a failed one), no burst is counted twice, no burst whose last
   record was published is counted, and the last record of a counted burst is never published.
@@ -1011,14 +1013,12 @@ The invariants that close the induction state that each channel's records form a
 last launch through the queue to the ring stage, that the burst table's remaining count, tag and
 burst agree with that chain and with the source, that the write slot is ``RING_PROD`` plus the
 outstanding writes while the ring runs, and that ``RING_RSVD`` is the sum of the records still to
-come for admitted bursts, the records waiting in the queue and the outstanding writes. The proof
-does not cover that a disabled channel's waiting records are discarded rather than written: a
-copy of the queue that never marks them still passes it.
+come for admitted bursts, the records waiting in the queue and the outstanding writes.
 
 In simulation, ``rb_rec_chk`` checks these properties at full size as ``a_ring_slot``,
 ``a_reserved_free``, ``a_reserved_outstanding``, ``a_record_order``, ``a_record_complete``,
-``a_last_flag``, ``a_first_once``, ``a_after_final``, ``a_drop_attributed``, ``a_drop_twice`` and
-``a_published_dropped``, and bounds the drop count by the bursts that reached the ring stage
+``a_last_flag``, ``a_first_once``, ``a_after_final``, ``a_after_disable``, ``a_drop_attributed``,
+``a_drop_twice`` and ``a_published_dropped``, and bounds the drop count by the bursts that reached the ring stage
 (``a_drop_once``). An abort marker carries no burst sequence number, so ``a_record_complete``
 excuses every open burst of the channel after a marker, until one of them completes. The checker
 keeps its burst flags by the low 8 bits of the burst sequence number, which is enough because

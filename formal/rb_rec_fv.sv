@@ -349,6 +349,7 @@ module rb_rec_fv (
   reg [IDX_W-1:0] last_cnt_q[0:NCH-1];
   reg [BSEQ_W-1:0] last_bseq_q[0:NCH-1];
   reg [BURSTS-1:0] cut_q[0:NCH-1];
+  reg [BURSTS-1:0] disabled_q[0:NCH-1];
   reg [BURSTS-1:0] first_q[0:NCH-1];
   reg [BURSTS-1:0] final_q[0:NCH-1];
   reg [BURSTS-1:0] dropped_q[0:NCH-1];
@@ -418,6 +419,7 @@ module rb_rec_fv (
         assert (q_rec_idx == last_idx_q[q_ch] + 1'b1);
       end
       if (launch) begin
+        assert (!disabled_q[q_ch][q_rec_bseq]);
         assert (!final_q[q_ch][q_rec_bseq]);
         assert (q_rec_idx <= q_rec_count);
         assert (q_last == (q_rec_idx == q_rec_count));
@@ -503,6 +505,7 @@ module rb_rec_fv (
         last_cnt_q[c]  <= {IDX_W{1'b0}};
         last_bseq_q[c] <= {BSEQ_W{1'b0}};
         cut_q[c]       <= {BURSTS{1'b0}};
+        disabled_q[c]  <= {BURSTS{1'b0}};
         first_q[c]     <= {BURSTS{1'b0}};
         final_q[c]     <= {BURSTS{1'b0}};
         dropped_q[c]   <= {BURSTS{1'b0}};
@@ -530,6 +533,7 @@ module rb_rec_fv (
         // the stage refuses in the next clock.
         if (!ch_enable[c]) begin
           cut_q[c] <= {BURSTS{1'b1}};
+          disabled_q[c] <= {BURSTS{1'b1}};
         end else if (stop_proc) begin
           cut_q[c] <= {BURSTS{1'b1}};
           if (st_valid && (st_ch == c) && !st_abort && !st_killed && (st_idx == {IDX_W{1'b0}})) begin
@@ -541,11 +545,12 @@ module rb_rec_fv (
         // Clear a burst number's flags as the source reuses it. This comes after the stop, so
         // that a first record entering in the clock of a stop stays uncut: the stage refuses it.
         if (pa_fire && src_new && (pa_ch == c)) begin
-          first_q[c][pa_bseq]   <= 1'b0;
-          final_q[c][pa_bseq]   <= 1'b0;
-          cut_q[c][pa_bseq]     <= 1'b0;
-          dropped_q[c][pa_bseq] <= 1'b0;
-          done_q[c][pa_bseq]    <= 1'b0;
+          first_q[c][pa_bseq]    <= 1'b0;
+          final_q[c][pa_bseq]    <= 1'b0;
+          cut_q[c][pa_bseq]      <= 1'b0;
+          disabled_q[c][pa_bseq] <= 1'b0;
+          dropped_q[c][pa_bseq]  <= 1'b0;
+          done_q[c][pa_bseq]     <= 1'b0;
         end
 
         if (u_rec.u_adm.in_fire && u_rec.u_adm.admit && (st_ch == c)) begin
@@ -774,6 +779,7 @@ module rb_rec_fv (
           end
         end
         if (src_open_q[c]) begin
+          assert (!disabled_q[c][src_bseq_q[c]]);
           assert ((src_idx_q[c] <= src_count_q[c]) && (src_idx_q[c] != {IDX_W{1'b0}}));
           if (st_valid && (st_ch == c)) begin
             assert (!st_abort && (st_bseq == src_bseq_q[c]) && (st_cnt == src_count_q[c]) &&
@@ -795,6 +801,7 @@ module rb_rec_fv (
       if (st_valid) begin
         assert (st_idx <= st_cnt);
         assert (!st_killed || cut_q[st_ch][st_bseq]);
+        assert (st_killed || st_abort || !disabled_q[st_ch][st_bseq]);
         if (st_abort) begin
           assert (cut_q[st_ch][st_bseq]);
           assert (u_rec.u_adm.tag_q[st_ch*TAG_W+:TAG_W] == st_tag);
@@ -836,6 +843,7 @@ module rb_rec_fv (
         end
         if (qe_live[ae]) begin
           assert (!final_q[qe_ch[ae]][qe_bseq[ae]] && !dropped_q[qe_ch[ae]][qe_bseq[ae]]);
+          assert (!disabled_q[qe_ch[ae]][qe_bseq[ae]]);
           if (qe_idx[ae] == {IDX_W{1'b0}}) begin
             assert (!first_q[qe_ch[ae]][qe_bseq[ae]]);
           end

@@ -384,7 +384,8 @@ module rb_rec_chk #(
   // same index are never in it together. A burst's first record clears its flags as it enters,
   // because sequence numbers start again at 0 when a channel is enabled. A write in flight
   // carries the channel's enable count, so a write of an earlier enable that completes late does
-  // not mark a burst of the new one.
+  // not mark a burst of the new one. Each burst also keeps its channel's disable count from its
+  // first record, so a record launched after a disable stands out.
   localparam int KeyW = 8;
   localparam int Bursts = 1 << KeyW;
   localparam int MaxHits = CHANNELS + 2 + MAX_OUTSTANDING + 1;
@@ -398,6 +399,8 @@ module rb_rec_chk #(
   bit [Bursts-1:0] burst_done[CHANNELS];
   logic [15:0] admitted_bseq[CHANNELS];
   int unsigned enables[CHANNELS];
+  int unsigned disables[CHANNELS];
+  int unsigned burst_disables[CHANNELS][Bursts];
   logic [CHANNELS-1:0] enable_prev;
   logic [15:0] flight_bseq[MAX_OUTSTANDING];
   int unsigned flight_enable[MAX_OUTSTANDING];
@@ -481,12 +484,14 @@ module rb_rec_chk #(
         burst_dropped[c]  <= '0;
         burst_done[c]     <= '0;
         enables[c]        <= 0;
+        disables[c]       <= 0;
       end
       enable_prev <= '0;
     end else begin
       enable_prev <= ch_enable;
       for (int c = 0; c < CHANNELS; c++) begin
         if (ch_enable[c] && !enable_prev[c]) enables[c] <= enables[c] + 1;
+        if (!ch_enable[c] && enable_prev[c]) disables[c] <= disables[c] + 1;
       end
       for (int i = 0; i < hit_count; i++) burst_dropped[hit_ch[i]][hit_bseq[i][KeyW-1:0]] <= 1'b1;
       if (admit) admitted_bseq[in_ch] <= in_bseq;
@@ -503,6 +508,7 @@ module rb_rec_chk #(
         launched_final[pa_ch][pa_bseq[KeyW-1:0]] <= 1'b0;
         burst_dropped[pa_ch][pa_bseq[KeyW-1:0]]  <= 1'b0;
         burst_done[pa_ch][pa_bseq[KeyW-1:0]]     <= 1'b0;
+        burst_disables[pa_ch][pa_bseq[KeyW-1:0]] <= disables[pa_ch];
       end
     end
   end
@@ -515,6 +521,16 @@ module rb_rec_chk #(
   property p_after_final;
     @(posedge clk) disable iff (!rst_n) launch |-> !launched_final[head_ch][head_bseq[KeyW-1:0]];
   endproperty
+
+  // no record of a burst is launched after a disable of its channel
+  property p_after_disable;
+    @(posedge clk) disable iff (!rst_n)
+      launch |-> burst_disables[head_ch][head_bseq[KeyW-1:0]] == disables[head_ch];
+  endproperty
+
+  a_after_disable :
+  assert property (p_after_disable)
+  else $error("record of burst %0d launched after channel %0d was disabled", head_bseq, head_ch);
 
   // every dropped-burst count belongs to one burst, which is counted once and never published
   property p_drop_attributed;
