@@ -978,7 +978,7 @@ word and a header apart (96 symbols), so the spacing stands for that limit.
 
 The records harness instantiates ``rb_rec`` itself, with its channel count, tag, message index
 and ring index widths set to the small values above, and drives it with a parity-side source and
-an AXI4 subordinate. What it assumes of them is the whole of what the proof rests on:
+an AXI4 subordinate. The proof rests on these assumptions about them and about software:
 
 - The source sends, per channel, bursts of 1 to 4 records in index order with one tag and burst
   number, and may end a burst early with an abort marker after its first record. It sends
@@ -1018,8 +1018,8 @@ come for admitted bursts, the records waiting in the queue and the outstanding w
 In simulation, ``rb_rec_chk`` checks these properties at full size as ``a_ring_slot``,
 ``a_reserved_free``, ``a_reserved_outstanding``, ``a_record_order``, ``a_record_complete``,
 ``a_last_flag``, ``a_first_once``, ``a_after_final``, ``a_after_disable``, ``a_drop_attributed``,
-``a_drop_twice`` and ``a_published_dropped``, and bounds the drop count by the bursts that reached the ring stage
-(``a_drop_once``). An abort marker carries no burst sequence number, so ``a_record_complete``
+``a_drop_twice`` and ``a_published_dropped``, and bounds the drop count by the bursts that
+reached the ring stage (``a_drop_once``). An abort marker carries no burst sequence number, so ``a_record_complete``
 excuses every open burst of the channel after a marker, until one of them completes. The checker
 keeps its burst flags by the low 8 bits of the burst sequence number, which is enough because
 the unit holds at most seven records.
