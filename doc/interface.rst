@@ -347,7 +347,10 @@ Stop
    a slot that was not reserved before the stop. Every admitted burst is marked dropped: its
    records not yet written are discarded, even if the ring is enabled again before they arrive, and
    its channel's ``DROPPED`` counter increments once. Writes already issued complete, then
-   ``STATUS.RING_IDLE`` is set.
+   ``STATUS.RING_IDLE`` is set. A burst whose channel was disabled shortly before the stop may be
+   counted either way: once in ``ABORTED`` alone, or in ``ABORTED`` and once in ``DROPPED``. It
+   depends on whether the disable's abort reached the ring stage before the stop, which the ports
+   do not show, so either count is correct.
 
 Error response
    A write response of SLVERR or DECERR stops the ring. No new write is issued, the writes already
