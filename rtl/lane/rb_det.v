@@ -155,6 +155,21 @@ module rb_det #(
     end
   end
 
+  // Drop an output at the context read if its channel was disabled in any clock on the way.
+  // The epoch has two bits, so after four disables the epoch test alone would pass it.
+  reg [CTL_IN:1] steady_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      steady_q <= {CTL_IN{1'b0}};
+    end else begin
+      steady_q[1] <= keep_s0;
+      for (n = 2; n <= CTL_IN; n = n + 1) begin
+        steady_q[n] <= steady_q[n-1] && rg_ch_enable_i[meta_q[n-1][META_W-1-:RB_LCH_W]];
+      end
+    end
+  end
+
   assign meta_ctl = meta_q[CTL_IN];
   assign data_ctl = data_q[CTL_IN];
   assign final_s5 = meta_q[CORDIC_IN][0];
@@ -233,7 +248,7 @@ module rb_det #(
       .sp_arm_ch_i     (sp_arm_ch_i),
       .sp_arm_abort_i  (sp_arm_abort_i),
       .sp_arm_len_i    (sp_arm_len_i),
-      .it_valid_i      (valid_q[CTL_IN]),
+      .it_valid_i      (steady_q[CTL_IN]),
       .it_ch_i         (meta_ctl[META_W-1-:RB_LCH_W]),
       .it_epoch_i      (meta_ctl[META_W-RB_LCH_W-1-:RB_EPOCH_W]),
       .it_phase_i      (meta_ctl[RB_SYM_W+2]),

@@ -178,6 +178,7 @@ module rb_hdr #(
   reg [WORD_PTR_W-1:0] wptr_q[0:RB_LANE_CH-1];
   reg [RB_BUF_PTR_W-1:0] free_q[0:RB_LANE_CH-1];
   reg [RB_TAG_W-1:0] tags_q[0:RB_LANE_CH-1];
+  reg [RB_LANE_CH-1:0] res_wait_q;
 
   reg [RB_LCH_W-1:0] ch_h1;
   reg [RB_LCH_W-1:0] ch_h2;
@@ -188,6 +189,9 @@ module rb_hdr #(
   wire result_commit;
   wire [RB_LCH_W-1:0] result_ch;
   wire result_ok;
+  wire result_done;
+  wire launch_h1;
+  wire record_h1;
 
   // A free pointer ahead of the write pointer can only be left over from the
   // channel's previous enable, so it is ignored.
@@ -203,16 +207,18 @@ module rb_hdr #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           first_q[c] <= 1'b0;
-          busy_q[c]  <= 1'b0;
-          wptr_q[c]  <= {WORD_PTR_W{1'b0}};
-          free_q[c]  <= {RB_BUF_PTR_W{1'b0}};
-          tags_q[c]  <= {RB_TAG_W{1'b0}};
+          busy_q[c] <= 1'b0;
+          wptr_q[c] <= {WORD_PTR_W{1'b0}};
+          free_q[c] <= {RB_BUF_PTR_W{1'b0}};
+          tags_q[c] <= {RB_TAG_W{1'b0}};
+          res_wait_q[c] <= 1'b0;
         end else if (rg_ch_start_i[c]) begin
           first_q[c] <= 1'b1;
-          busy_q[c]  <= 1'b0;
-          wptr_q[c]  <= {WORD_PTR_W{1'b0}};
-          free_q[c]  <= {RB_BUF_PTR_W{1'b0}};
-          tags_q[c]  <= {RB_TAG_W{1'b0}};
+          busy_q[c] <= 1'b0;
+          wptr_q[c] <= {WORD_PTR_W{1'b0}};
+          free_q[c] <= {RB_BUF_PTR_W{1'b0}};
+          tags_q[c] <= {RB_TAG_W{1'b0}};
+          res_wait_q[c] <= 1'b0;
         end else begin
           if (live_h0 && (ch_h0 == c)) begin
             first_q[c] <= 1'b0;
@@ -230,6 +236,11 @@ module rb_hdr #(
           end
           if (here_result && result_ok) begin
             tags_q[c] <= tags_q[c] + 1'b1;
+          end
+          if (here_h1 && (launch_h1 || record_h1)) begin
+            res_wait_q[c] <= 1'b1;
+          end else if (result_done && (result_ch == c)) begin
+            res_wait_q[c] <= 1'b0;
           end
         end
       end
@@ -392,10 +403,10 @@ module rb_hdr #(
   wire pos_last_h1 = pos_h1 == POS_LAST_HDR;
   wire pos_first_h1 = pos_h1 == POS_FIRST_PAY;
   wire header_h1 = (state_h1 == ST_HEADER) && !pos_zero_h1 && (pos_h1 <= POS_LAST_HDR);
-  wire launch_h1 = commit_live_h1 && header_h1 && pos_last_h1;
+  assign launch_h1 = commit_live_h1 && header_h1 && pos_last_h1;
   wire begin_h1 = (state_h1 == ST_WAIT) && pos_first_h1 && res_ok_h1;
   wire payload_h1 = begin_h1 || ((state_h1 == ST_PAYLOAD) && !pos_zero_h1);
-  wire record_h1 = commit_live_h1 && (state_h1 == ST_PAYLOAD) && (pos_h1 == POS_SET_LAST);
+  assign record_h1 = commit_live_h1 && (state_h1 == ST_PAYLOAD) && (pos_h1 == POS_SET_LAST);
   wire info_h1 = commit_live_h1 && (state_h1 == ST_PAYLOAD) && (pos_h1 == POS_INFO);
   wire drop_old_h1 = res_ok_h1 &&
       (((state_h1 == ST_WAIT) && !pos_first_h1) || ((state_h1 == ST_PAYLOAD) && pos_zero_h1));
@@ -540,10 +551,17 @@ module rb_hdr #(
   // result stage
   wire [RB_EPOCH_W-1:0] result_epoch = res_tag[RB_EPOCH_W-1:0];
 
-  assign result_ch = res_tag[ITEM_TAG_W-1:RB_EPOCH_W];
-  assign result_commit = res_valid && alive(rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch);
+  // Commit a result only if its channel has not been started again since the launch. The epoch
+  // has two bits, so after four disables the epoch test alone would pass it.
+  wire result_live = alive(
+      rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch
+  ) && res_wait_q[result_ch];
 
-  wire record_commit = res_record && alive(rg_ch_enable_i, rg_ch_epoch_i, result_ch, result_epoch);
+  assign result_ch = res_tag[ITEM_TAG_W-1:RB_EPOCH_W];
+  assign result_done = res_valid || res_record;
+  assign result_commit = res_valid && result_live;
+
+  wire record_commit = res_record && result_live;
   assign result_ok = result_pass && (result_rate != RB_RATE_RSVD);
 
   // write the result for the first payload symbol
@@ -775,14 +793,19 @@ module rb_hdr #(
 
   reg [EVENT_W-1:0] event_pipe[3:EVENT_STAGE];
   reg [EVENT_STAGE:3] event_valid_pipe;
+  integer e;
 
+  // Drop an event whose channel is disabled in any clock on the way, because after four
+  // disables the two-bit epoch alone would pass it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid_pipe <= {(EVENT_STAGE - 2) {1'b0}};
     end else begin
-      event_valid_pipe <= {
-        event_valid_pipe[EVENT_STAGE-1:3], (overflow_h2 || lock_loss_h2) && live_h2
-      };
+      event_valid_pipe[3] <= (overflow_h2 || lock_loss_h2) && live_h2;
+      for (e = 4; e <= EVENT_STAGE; e = e + 1) begin
+        event_valid_pipe[e] <= event_valid_pipe[e-1] &&
+            rg_ch_enable_i[event_pipe[e-1][RB_EPOCH_W+:RB_LCH_W]];
+      end
     end
   end
 
