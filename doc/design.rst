@@ -68,12 +68,13 @@ written back at a later one, less than 32 clocks apart. The ingest unit admits t
 channel at least 32 clocks apart by holding ``tready`` low, so every channel's feedback loops
 close before its next sample. Round-robin order never stalls.
 
-Each unit keeps a per-channel flag that is set when the channel is enabled. At the channel's next
-context read the unit then uses initial values instead of the RAM contents. Disabling a channel
-increments its epoch, and items of the old epoch are dropped at the next context read. Events
-between units (the timing seed, the carrier seed and the detector re-arm) wait in per-channel
-mailboxes in flops and are taken at the channel's next context read. A post in the same clock as
-a take is kept for the next visit, so each event is applied exactly once.
+Disabling a channel increments its epoch, and every unit drops an item of the old epoch at fixed
+stages. Enabling the channel sets a per-channel flag in every unit, and the unit's next live item
+of the channel then reads initial values instead of the RAM contents. Events between units (the
+timing seed, the carrier seed and the detector re-arm) wait in per-channel mailboxes in flops
+until a live item of the channel takes them. A post in the same clock as a take is kept for the
+next visit, so each event is applied exactly once. Disable and enable below gives the stages and
+their clocks.
 
 .. list-table::
    :header-rows: 1
@@ -106,6 +107,141 @@ a take is kept for the next visit, so each event is applied exactly once.
 The matched filter gives a noiseless symbol at the AGC target a magnitude of 1,024. The
 detector's carrier seed arrives about four symbols after the UW's last symbol at 4 Msym/s, well
 inside the carrier's delay line.
+
+Disable and enable
+~~~~~~~~~~~~~~~~~~
+
+A ``CH_CTRL`` write whose APB access phase completes in clock A changes the channel's enable from
+clock A + 1 on, which is the first clock in which the lanes see it. Clearing ``ENABLE`` also
+increments the channel's two-bit epoch in that clock, and setting it raises the channel's start
+flag for that one clock. Below, D is the first clock of a disable and S the first clock of the
+enable that follows it. Through APB, S is at least D + 2. At the lane's ports S = D + 1 is also
+allowed, and the lane testbench uses it.
+
+An item is live in a clock when its channel is enabled in that clock and the item's epoch equals
+the channel's epoch in that clock. Every test in the table below uses the enable and epoch of its
+own clock, never a registered copy, so a test in clock D already drops the item. An item that
+fails a test is dropped there and changes nothing more. An item that passes a test does the work
+listed for it, including work in later clocks, even when its channel is disabled meanwhile. A
+disable always changes the epoch and only a start enables the channel again, so an item that fails
+one test fails every later one, unless four disables bring the epoch back to its old value between
+two tests. Through APB, four disables and enables take at least 16 clocks, so this could happen
+only between tests 15 or more clocks apart. ``rb_det`` and ``rb_hdr`` have such gaps, and they
+also drop an item or result whose channel is disabled in any clock between those two tests
+(marked "held" below). The other gaps are at most 12 clocks. Note that at the lane's ports, where
+a write can take one clock, four disables and enables fit into 8 clocks, and an old item could
+then pass the gaps of 8 to 12 clocks in ``rb_tim`` and between ``rb_car`` and ``rb_hdr``. The
+register block never drives the lane that fast.
+
+In the table, t is the clock in which the item is on the unit's input: the sample's transfer for
+``rb_ing``, ``ig_valid_o`` for ``rb_tim``, ``tm_valid_o`` for ``rb_det`` and ``rb_car``, and
+``cr_valid_o`` for ``rb_hdr``.
+
+.. list-table:: Liveness tests
+   :header-rows: 1
+
+   * - unit
+     - test
+     - what a live item does there
+   * - ``rb_ing``
+     - t, enable only
+     - is issued with the epoch of clock t and starts the channel's 32-clock spacing, which
+       neither a disable nor a start clears (a sample of a disabled channel is accepted and
+       dropped)
+   * -
+     - t + 2, gain read
+     - reads the gain, leaves on ``ig_valid_o`` in t + 6, writes the gain in t + 8
+   * - ``rb_tim``
+     - t + 1, anti-alias filter
+     - writes the filter history
+   * -
+     - t + 6, NCO
+     - writes the NCO context and takes the seed mailbox in t + 7, and passes an interpolant it
+       emits to the interpolator
+   * -
+     - t + 16, matched filter
+     - writes the interpolant history, leaves on ``tm_valid_o`` in t + 21
+   * -
+     - t + 22, loop
+     - writes the loop's output history
+   * -
+     - t + 30, loop
+     - writes the integrator and the NCO's step
+   * - ``rb_det``
+     - t + 1, history
+     - writes its history row in t + 3
+   * -
+     - t + 22, context read (held from t + 1)
+     - takes the re-arm mailbox, reads the context
+   * -
+     - t + 24, decision
+     - writes the context in t + 25 and, for a new best, the derotation row, posts the seeds and
+       ``DETECTED`` in t + 25, writes the fraction in t + 33
+   * - ``rb_car``
+     - t + 1, the only test
+     - takes the seed mailbox, writes the sequence state and the delay line in t + 2 and the phase
+       and tracking state in t + 9, leaves on ``cr_valid_o`` in t + 12
+   * - ``rb_hdr``
+     - t + 1, context read
+     - clears the channel's initial-values flag
+   * -
+     - t + 2, commit
+     - moves the word pointer and the burst flag, stores a header value, launches the header
+       result (p = 31) or the record's SNR (p = 127)
+   * -
+     - t + 3, write-back
+     - writes the context, gives the soft-buffer word, an abort and the burst information in
+       t + 4, starts an ``OVERFLOW`` or ``LOCK_LOSS`` event
+   * -
+     - t + 4, ticket
+     - gives the ticket in t + 5
+   * -
+     - t + 21, result (held from t + 2 for a result, t + 3 for an event)
+     - writes the header result or the record's SNR, moves the tag, gives the re-arm, the
+       descriptor and the statistics increment in t + 22
+
+An item therefore leaves a unit's port only if it is live at the last test before that port in
+the table, for example at t + 16 for ``tm_valid_o`` and at t + 24 for the seeds. A model can drop
+an item at its unit's input when it is not live at that test and ignore the channel's state until
+the next start, because the start sets every piece of state that a live item of the new enable
+reads.
+
+.. list-table:: Mailboxes
+   :header-rows: 1
+
+   * - mailbox
+     - post in clock P
+     - take
+     - start in clock S
+   * - timing seed (``rb_tim``)
+     - kept
+     - at t + 7 by a mid interpolant of an item live at t + 6, so by an item with t ≥ P − 6
+     - clears it, and a post in S is lost
+   * - carrier seed (``rb_car``)
+     - kept if the channel is live in P with the seed's epoch
+     - at t + 1 by a live mid item, so by an item with t ≥ P
+     - clears it, and a post in S is lost
+   * - detector re-arm (``rb_det``)
+     - kept
+     - at t + 22 by a live output, so by an output with t ≥ P − 21
+     - clears it, and a post in S is lost
+
+A disabled channel takes nothing, so an event waits in its mailbox until the next start clears it.
+No event of an old epoch is taken after an enable. The detector posts seeds only for an output
+live at t + 24, and the header posts a re-arm only for a result live at t + 21, so both are posted
+in clock D at the latest and are cleared by the start. A carrier seed posted in D is not kept.
+
+The start sets every initial-values flag of the channel from clock S + 1 on. Each flag is cleared
+by the first item of the new enable that is live at the test where the flag's state is read, and
+that item reads initial values. An item of the old epoch fails that test, so it never clears a
+flag. Some write-backs of an item that passed its last test
+before D land at or after S: the AGC gain (t + 8), the detector's history row (t + 3) and fraction
+(t + 33), and the carrier's phase and tracking state (t + 9). The flag hides the first two, the
+fraction is written in each burst before it is read, and the carrier loads its phase and tracking
+state at a burst start before it uses them. The start itself resets the loop step of ``rb_tim``,
+the detector's derotation flag, and the pointers, tags and burst flags of ``rb_hdr``. A new enable
+therefore starts every unit from the initial values given in Lane arithmetic, whatever the old
+epoch still has in flight.
 
 Lane arithmetic
 ---------------
@@ -397,17 +533,19 @@ carry the new value.
    * - ``tm_i_o``, ``tm_q_o``
      - matched-filter output y as s12.0, from −2047 to +2047
 
-An item of a disabled channel or of an old epoch is dropped at the next stage of ``rb_tim``
-that checks, and a later enable starts every stage from the values in the state table.
+An item that is not live is dropped at the first of the stages that Disable and enable lists
+(1, 6, 16, 22 and 30 clocks after it leaves ``rb_ing``) where it fails, and a later enable starts
+every stage from the values in the state table.
 
 Detector
 ~~~~~~~~
 
 The detector takes one matched-filter output a clock from the timing unit, each labelled with its
 lane-local channel, epoch, phase (0 on-time, 1 mid), 16-bit symbol index and seed parity
-``tseq``, with I and Q as s12.0. An output whose channel is disabled or whose epoch is not the
-channel's current one is dropped on entry, and again at the peak pick's context read and its
-decision, so a disable never lets an old item change the channel's state.
+``tseq``, with I and Q as s12.0. An output that is not live is dropped on entry (one clock after
+it arrives), at the peak pick's context read (22 clocks after) and at its decision (24 clocks
+after). An output whose channel is disabled in any clock between entry and context read is also
+dropped there, so a disable never lets an old item change the channel's state.
 
 History and window power
    Each rail is quantized to s5.0 as q = (y + 64) >> 7, and a rail whose y + 64 exceeds 2047 is
@@ -517,7 +655,8 @@ Seeds and burst information
 
 Arm events and channel start
    The header unit posts one arm event per burst (channel, abort flag and payload length in
-   symbols) into a per-channel mailbox, taken at the channel's next context read in any state.
+   symbols) into a per-channel mailbox, taken at the context read of the channel's next live
+   output in any state.
    Outside wait and gated a taken event has no effect. A post in the clock of a take is kept for
    the next visit. When a channel is enabled, its
    mailbox and derotation flag are cleared and its next visit to each history row and to the
@@ -583,8 +722,8 @@ Carrier
 
 The carrier unit receives the timing unit's matched-filter items one at a time: the channel, its
 epoch, the phase (0 for the on-time output, 1 for the mid output that follows it), the 16-bit
-symbol index, the timing sequence bit tseq and the two s12.0 rails. An item of a disabled channel
-or of an old epoch is dropped. The on-time item is held in the channel's state, and the mid item
+symbol index, the timing sequence bit tseq and the two s12.0 rails. An item that is not live in
+the clock after it arrives is dropped. The on-time item is held in the channel's state, and the mid item
 completes a pair {tseq of the mid item, on-time I and Q, mid I and Q}, which is written into the
 delay line at entry (symbol index mod 16) of the channel. The line holds 16 pairs per channel,
 and the carrier works on the pair of symbol index n − 12 when the pair of n arrives (Ds = 12). A
@@ -593,7 +732,7 @@ no pair is taken from the line before 12 were written.
 
 **Seed.** A carrier seed from the detector (first header symbol index h, half flag, tseq after the
 timing move, coarse frequency, carrier phase, station time and burst sequence) is kept in the
-channel's mailbox if the channel is enabled and the epoch matches. The time, frequency and burst
+channel's mailbox if, in the clock of the post, the channel is enabled and the epoch matches. The time, frequency and burst
 sequence go into a per-channel burst store. At every mid item of the channel with a seed pending,
 g = (n − 12 − h) mod 2^16 is formed. The seed is consumed when it is stale (its epoch differs from
 the item's) or when g < 2^15. It starts a burst only if it is not stale, g = 0 and the fill count is
@@ -679,7 +818,8 @@ Header and soft path
 ~~~~~~~~~~~~~~~~~~~~
 
 The unit takes the carrier's items and keeps a burst state per channel: idle, header, wait (for
-the header result) or payload. An item of a disabled channel or of an old epoch is dropped. The
+the header result) or payload. An item that is not live is dropped at the stages that Disable and
+enable lists. The
 first row of the table below that matches an item applies, so every item at p = 0 starts a header.
 
 .. list-table::
