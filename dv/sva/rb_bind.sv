@@ -28,6 +28,7 @@ bind rb_hdr rb_hdr_chk u_hdr_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .start        (rg_ch_start_i),
+    .enable       (rg_ch_enable_i),
     .launch       (launch_h1),
     .launch_ch    (ch_h1),
     .res_post     (res_we),

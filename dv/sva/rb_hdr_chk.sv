@@ -9,6 +9,7 @@ module rb_hdr_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic [CHANNELS-1:0] start,
+    input logic [CHANNELS-1:0] enable,
     // header results
     input logic                launch,
     input logic [         4:0] launch_ch,
@@ -62,6 +63,8 @@ module rb_hdr_chk #(
   logic [CHANNELS-1:0] rec_waiting;
   logic [CHANNELS-1:0][6:0] rec_age;
   logic [CHANNELS-1:0] waiting_before;
+  logic [CHANNELS-1:0] cut;
+  logic [CHANNELS-1:0] rec_cut;
   logic [CHANNELS-1:0] rec_waiting_before;
 
   // the result RAMs are read one clock before an item uses them
@@ -87,13 +90,17 @@ module rb_hdr_chk #(
       takes <= '0;
       waiting <= '0;
       age <= '0;
+      cut <= '0;
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
         if (start[c]) begin
           posts[c]   <= '0;
           takes[c]   <= '0;
           waiting[c] <= 1'b0;
+          cut[c]     <= 1'b0;
         end else begin
+          if (launch && launch_ch == 5'(c)) cut[c] <= 1'b0;
+          else if (waiting[c] && !enable[c]) cut[c] <= 1'b1;
           if (res_post && res_post_ch == 5'(c)) posts[c] <= posts[c] + 1'b1;
           if (res_take && res_take_ch == 5'(c)) takes[c] <= takes[c] + 1'b1;
           if (launch && launch_ch == 5'(c)) begin
@@ -114,17 +121,23 @@ module rb_hdr_chk #(
     if (!rst_n) begin
       rec_waiting <= '0;
       rec_age <= '0;
+      rec_cut <= '0;
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
         if (start[c]) begin
           rec_waiting[c] <= 1'b0;
+          rec_cut[c] <= 1'b0;
         end else if (rec_launch && launch_ch == 5'(c)) begin
           rec_waiting[c] <= 1'b1;
           rec_age[c] <= '0;
+          rec_cut[c] <= 1'b0;
         end else if (rec_post && rec_post_ch == 5'(c)) begin
           rec_waiting[c] <= 1'b0;
         end else if (rec_waiting[c] && rec_age[c] != '1) begin
           rec_age[c] <= rec_age[c] + 1'b1;
+        end
+        if (!start[c] && !(rec_launch && launch_ch == 5'(c)) && rec_waiting[c] && !enable[c]) begin
+          rec_cut[c] <= 1'b1;
         end
       end
     end
@@ -162,9 +175,11 @@ module rb_hdr_chk #(
 
   generate
     for (genvar c = 0; c < CHANNELS; c++) begin : g_ch
-      // the header result and SNR scale are ready before the first payload symbol
+      // The header result and SNR scale are ready before the first payload symbol. A disable
+      // while the channel waits may drop the result, so the bound ends there.
       a_ready :
-      assert property (@(posedge clk) disable iff (!rst_n) waiting[c] |-> 32'(age[c]) < ReadyClocks)
+      assert property (@(posedge clk) disable iff (!rst_n)
+        waiting[c] && !cut[c] |-> 32'(age[c]) < ReadyClocks)
       else
         $error(
             "hdr ch %0d: header result not ready %0d clocks after the last header symbol",
@@ -175,7 +190,7 @@ module rb_hdr_chk #(
       // the record's SNR is written before the channel's next symbol can read it
       a_rec_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
-        rec_waiting[c] |-> 32'(rec_age[c]) < RecordClocks)
+        rec_waiting[c] && !rec_cut[c] |-> 32'(rec_age[c]) < RecordClocks)
       else $error("hdr ch %0d: record SNR not ready %0d clocks after its set", c, SPACING);
 
       // every result is taken once by the channel's next symbol
