@@ -58,7 +58,6 @@ module rb_reg_ch (
   };
 
   wire [RB_NUM_CH-1:0] write_sel = {{(RB_NUM_CH - 1) {1'b0}}, 1'b1} << write_ch_i;
-  wire [RB_NUM_CH-1:0] alarm_sel = {{(RB_NUM_CH - 1) {1'b0}}, alarm_set_i} << alarm_ch_i;
 
   // Enable starts the channel on a rise and moves its epoch on a fall.
   integer c;
@@ -88,8 +87,11 @@ module rb_reg_ch (
           alarm_cfg_q[c] <= alarm_wdata;
         end
 
-        // an alarm set with its clear stays set
-        alarm_q[c] <= (alarm_q[c] && !alarm_clear[c]) || alarm_sel[c];
+        // An alarm set with its clear stays set. Compare the channel only
+        // under the set, because the parity unit does not reset the channel
+        // field, and a shift by an unknown amount would make every bit unknown.
+        alarm_q[c] <= (alarm_q[c] && !alarm_clear[c]) ||
+            (alarm_set_i && alarm_ch_i == c[RB_CH_W-1:0]);
       end
     end
   end
