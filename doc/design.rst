@@ -890,6 +890,64 @@ producer index moves in slot order over records whose response was OKAY. A stop 
 response marks every admitted burst dropped, so a burst that spans a ring restart never writes
 outside a reservation.
 
-``rb_reg`` holds the registers, increments the statistics counters through per-port queues and a
+``rb_reg`` holds the registers, increments the statistics counters through nine event ports and a
 read-modify-write pipeline with forwarding into one 640-entry RAM, sweeps that RAM after reset,
 and drives ``irq``.
+
+Statistics events
+~~~~~~~~~~~~~~~~~
+
+Each port posts at most one event a clock and has no ready signal, so the register block must
+take every event that the units can produce. A port keeps its events either in a 4-entry FIFO or
+in one sum per channel and counter. A round-robin arbiter moves up to two events a clock from
+the ports into a 32-entry increment queue, and the queue gives one increment a clock to the
+counter RAM (one read and one write a clock). A counter read or clear waits until no event
+waits, or for 63 clocks, and then takes the RAM for one clock in place of an increment, so the
+RAM takes at least 63 increments in 64 clocks while events wait.
+
+.. list-table:: Statistics ports
+   :header-rows: 1
+
+   * - port
+     - counters
+     - peak and spacing
+     - storage
+   * - 0, 2: detector of lane 0, 1
+     - ``DETECTED``
+     - one a clock, each channel at most once in 32 symbols
+     - 1-bit sum per channel
+   * - 1, 3: header of lane 0, 1
+     - ``NO_HEADER``, ``RESERVED``, ``OVERFLOW``, ``LOCK_LOSS``
+     - one a clock, each counter of a channel at most once a burst
+     - 1-bit sum per channel and counter
+   * - 4: decoder
+     - ``ABORTED``
+     - one a clock, each channel at most once a burst, after a varying wait in the decoder
+     - 4-bit sum per channel
+   * - 5, 6, 7: parity
+     - ``MESSAGES``, ``CRC_FAIL``, ``BIT_ERRORS``
+     - one a message, at least 32 clocks apart
+     - FIFO
+   * - 8: records
+     - ``DROPPED`` (up to 7 an event)
+     - one a clock, up to 64 in a row at a ring stop
+     - 8-bit sum per channel
+
+A channel's symbols are at least 64 clocks apart, and its detector stays gated from a detection
+until the header's result 32 symbols later, so a lane port posts one counter of one channel at
+most once in 2,048 clocks. A 1-bit sum therefore never overflows if every waiting event is
+counted within 2,048 clocks. The decoder's abort markers of one channel can leave close together
+after a long wait, but the channel has at most two bursts in the decoder, so its 4-bit sum holds
+them. In any 2,048 clocks the lanes post at most 320 events (one for each channel and counter),
+the decoder port 64, the parity ports 192 and the records port 128, 704 in all. Because the RAM
+takes at least 63 of them in 64 clocks, the ports and the queue are empty again within about 720
+clocks of any event. The register checker asserts that they empty within 1,024 clocks
+(``a_busy_bound``), and that no event meets a full FIFO or a sum that cannot take it
+(``a_port_room``). A waiting parity port is granted within nine grants, about ten clocks, which
+is shorter than the 32 clocks between its events, so its FIFO holds at most one.
+
+A summing port picks the lowest channel with a nonzero sum and its lowest counter, pushes the sum
+into a two-entry FIFO in front of the arbiter and clears it in the same clock. An event that
+arrives in that clock starts a new sum. The port picks only while that FIFO is not full, so the
+pick (a 64-way and a 16-way priority encoder) and the clear never wait for a grant, and the port
+still delivers one event a clock.

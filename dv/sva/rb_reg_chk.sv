@@ -1,64 +1,98 @@
 // Register block checker
 module rb_reg_chk #(
     parameter int PORTS = 9,
-    parameter int QUEUE_DEPTH = 32
+    parameter int QUEUE_DEPTH = 32,
+    parameter int HELD_W = 24,
+    // longest run of clocks with a statistics event waiting, see the design guide
+    parameter int BUSY_LIMIT = 1024
 ) (
-    input logic               clk,
-    input logic               rst_n,
+    input logic                    clk,
+    input logic                    rst_n,
     // APB
-    input logic               psel,
-    input logic               penable,
-    input logic               pready,
-    input logic               acc_stat,
-    input logic               acc_write,
-    input logic               stat_issue,
-    input logic               stat_answer,
-    input logic               sweep,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pready,
+    input logic                    acc_stat,
+    input logic                    acc_write,
+    input logic                    stat_issue,
+    input logic                    stat_answer,
+    input logic                    sweep,
     // statistics events and their queues
-    input logic [  PORTS-1:0] st_valid,
-    input logic [  PORTS-1:0] port_full,
-    input logic [PORTS*3-1:0] port_count,
-    input logic [        5:0] queue_count,
-    input logic               inc_valid,
-    input logic               inc_take,
-    input logic               read_inc,
-    input logic               update_inc,
+    input logic [       PORTS-1:0] st_valid,
+    input logic [    PORTS*16-1:0] st_inc,
+    input logic [       PORTS-1:0] port_full,
+    input logic [PORTS*HELD_W-1:0] port_held,
+    input logic [             5:0] queue_count,
+    input logic [      HELD_W-1:0] queue_held,
+    input logic                    inc_valid,
+    input logic                    inc_take,
+    input logic                    read_inc,
+    input logic [            15:0] read_amount,
+    input logic                    update_inc,
+    input logic [            15:0] update_amount,
+    input logic                    idle,
     // interrupts, channels and ring
-    input logic [        6:0] irq_status,
-    input logic [        6:0] irq_enable,
-    input logic               irq,
-    input logic [       63:0] ch_enable,
-    input logic [       63:0] ch_start,
-    input logic [      127:0] ch_epoch,
-    input logic               ring_enable,
-    input logic               ring_start,
-    input logic               ring_idle
+    input logic [             6:0] irq_status,
+    input logic [             6:0] irq_enable,
+    input logic                    irq,
+    input logic [            63:0] ch_enable,
+    input logic [            63:0] ch_start,
+    input logic [           127:0] ch_epoch,
+    input logic                    ring_enable,
+    input logic                    ring_start,
+    input logic                    ring_idle
 );
 
   longint events_in;
   longint events_done;
   longint pending;
+  longint arriving;
+  int     busy_run;
 
-  // count events accepted at the ports and increments written
+  // sum the increments posted at the ports and those written
+  always_comb begin
+    arriving = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (st_valid[p]) arriving += longint'(st_inc[p*16+:16]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events_in   <= 0;
       events_done <= 0;
     end else begin
-      events_in   <= events_in + $countones(st_valid);
-      events_done <= events_done + update_inc;
+      events_in   <= events_in + arriving;
+      events_done <= events_done + (update_inc ? longint'(update_amount) : 0);
     end
   end
 
-  // events held between the ports and the counter write
+  // increments held between the ports and the counter write
   always_comb begin
-    pending = longint'(queue_count) + longint'(read_inc) + longint'(update_inc);
-    for (int p = 0; p < PORTS; p++) pending += longint'(port_count[p*3+:3]);
+    pending = longint'(queue_held) + (read_inc ? longint'(read_amount) : 0) +
+        (update_inc ? longint'(update_amount) : 0);
+    for (int p = 0; p < PORTS; p++) pending += longint'(port_held[p*HELD_W+:HELD_W]);
   end
 
-  // no statistics event is lost or counted twice
+  // count the clocks since the ports and the queue were last empty
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_run <= 0;
+    end else begin
+      busy_run <= idle ? 0 : busy_run + 1;
+    end
+  end
+
+  // no statistics increment is lost or counted twice
   property p_events;
     @(posedge clk) disable iff (!rst_n) events_in - events_done == pending;
+  endproperty
+
+  // Every waiting event is counted within BUSY_LIMIT clocks. The summing
+  // ports rely on it, because a lane posts the same counter of one channel at
+  // most once in 2,048 clocks.
+  property p_busy_bound;
+    @(posedge clk) disable iff (!rst_n) busy_run <= BUSY_LIMIT;
   endproperty
 
   property p_port_room;
@@ -136,11 +170,16 @@ module rb_reg_chk #(
 
   a_events :
   assert property (p_events)
-  else $error("statistics events: %0d in, %0d counted, %0d held", events_in, events_done, pending);
+  else
+    $error("statistics increments: %0d in, %0d counted, %0d held", events_in, events_done, pending);
 
   a_port_room :
   assert property (p_port_room)
-  else $error("statistics event lost at a full port FIFO: ports %b", st_valid & port_full);
+  else $error("statistics event lost at a full port FIFO or sum: ports %b", st_valid & port_full);
+
+  a_busy_bound :
+  assert property (p_busy_bound)
+  else $error("statistics events waited over %0d clocks", BUSY_LIMIT);
 
   a_queue_bound :
   assert property (p_queue_bound)
@@ -191,6 +230,9 @@ module rb_reg_chk #(
 
   c_queue_busy :
   cover property (@(posedge clk) disable iff (!rst_n) int'(queue_count) > QUEUE_DEPTH / 2);
+
+  c_ports_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) pending > 32);
 
   c_access_wait :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && acc_stat && !pready);

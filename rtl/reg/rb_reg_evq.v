@@ -2,7 +2,13 @@
 module rb_reg_evq #(
     parameter PORTS = 9,
     parameter PORT_DEPTH = 4,
-    parameter QUEUE_DEPTH = 32
+    parameter QUEUE_DEPTH = 32,
+    // counters that a port keeps as per-channel sums (bit 16*p+k for
+    // counter k) instead of a FIFO, and the width of its sums
+    parameter [PORTS*16-1:0] SUM_IDS = {(PORTS * 16) {1'b0}},
+    parameter [PORTS*4-1:0] SUM_W = {(PORTS * 4) {1'b0}},
+    // lanes whose channels a summing port carries, bit 2*p+l for lane l
+    parameter [PORTS*2-1:0] SUM_LANES = {(PORTS * 2) {1'b1}}
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -32,39 +38,176 @@ module rb_reg_evq #(
   localparam [QCOUNT_W-1:0] QUEUE_SIZE = QUEUE_DEPTH;
   localparam [PORT_W-1:0] LAST_PORT = PORTS - 1;
   localparam [PORT_W:0] PORT_COUNT = PORTS;
-  localparam FILL_W = $clog2(PORT_DEPTH + 1);
+  localparam IDS = 1 << RB_ST_ID_W;
+  localparam SLOTS = RB_NUM_CH * IDS;
+  localparam HELD_W = 24;
 
-  // one small FIFO per port takes events that arrive together
+  // Each port holds its events in a small FIFO, or in one sum per channel
+  // and counter where a burst of events can outrun the FIFO.
   wire [        PORTS-1:0] port_valid;
-  // port_full and port_fill are read by the bound checker only
+  // port_full and port_held are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        PORTS-1:0] port_full;
-  wire [ PORTS*FILL_W-1:0] port_fill;
+  wire [ PORTS*HELD_W-1:0] port_held;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        PORTS-1:0] port_pop;
   wire [PORTS*EVENT_W-1:0] port_event;
+  wire [        PORTS-1:0] port_waiting;
 
   genvar p;
+  genvar c;
+  genvar k;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      rb_fifo #(
-          .WIDTH(EVENT_W),
-          .DEPTH(PORT_DEPTH)
-      ) u_fifo (
-          .clk(clk),
-          .rst_n(rst_n),
-          .push_i(st_valid_i[p]),
-          .push_data_i({
-            st_ch_i[p*RB_CH_W+:RB_CH_W],
-            st_id_i[p*RB_ST_ID_W+:RB_ST_ID_W],
-            st_inc_i[p*RB_ST_INC_W+:RB_ST_INC_W]
-          }),
-          .pop_i(port_pop[p]),
-          .valid_o(port_valid[p]),
-          .full_o(port_full[p]),
-          .data_o(port_event[p*EVENT_W+:EVENT_W]),
-          .count_o(port_fill[p*FILL_W+:FILL_W])
-      );
+      wire [RB_CH_W-1:0] in_ch = st_ch_i[p*RB_CH_W+:RB_CH_W];
+      wire [RB_ST_ID_W-1:0] in_id = st_id_i[p*RB_ST_ID_W+:RB_ST_ID_W];
+      wire [RB_ST_INC_W-1:0] in_inc = st_inc_i[p*RB_ST_INC_W+:RB_ST_INC_W];
+
+      if (SUM_IDS[p*16+:16] == 16'd0) begin : g_fifo
+        // fill unused
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [$clog2(PORT_DEPTH + 1)-1:0] fill;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        rb_fifo #(
+            .WIDTH(EVENT_W),
+            .DEPTH(PORT_DEPTH)
+        ) u_fifo (
+            .clk(clk),
+            .rst_n(rst_n),
+            .push_i(st_valid_i[p]),
+            .push_data_i({in_ch, in_id, in_inc}),
+            .pop_i(port_pop[p]),
+            .valid_o(port_valid[p]),
+            .full_o(port_full[p]),
+            .data_o(port_event[p*EVENT_W+:EVENT_W]),
+            .count_o(fill)
+        );
+
+        assign port_waiting[p] = port_valid[p];
+      end else begin : g_sum
+        localparam [31:0] W = {28'd0, SUM_W[p*4+:4]};
+
+        // one sum per channel and counter, zero for a counter the port never posts
+        wire [     SLOTS-1:0] live;
+        wire [         W-1:0] sums                     [0:SLOTS-1];
+        wire [     SLOTS-1:0] overflow;
+        wire                  load;
+        wire [   RB_CH_W-1:0] pick_ch;
+        wire [RB_ST_ID_W-1:0] pick_id;
+        wire                  in_wide = |(in_inc >> W);
+
+        for (c = 0; c < RB_NUM_CH; c = c + 1) begin : g_ch
+          for (k = 0; k < IDS; k = k + 1) begin : g_id
+            localparam S = c * IDS + k;
+            localparam [RB_CH_W-1:0] CH = c;
+            localparam [RB_ST_ID_W-1:0] ID = k;
+
+            if (SUM_IDS[p*16+k] && SUM_LANES[p*2+c/RB_LANE_CH]) begin : g_slot
+              reg  [W-1:0] sum_q;
+              wire         arrive = st_valid_i[p] && in_ch == CH && in_id == ID;
+              wire         leave = load && pick_ch == CH && pick_id == ID;
+              wire [W-1:0] base = leave ? {W{1'b0}} : sum_q;
+              wire [  W:0] total = {1'b0, base} + {1'b0, in_inc[W-1:0]};
+
+              always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                  sum_q <= {W{1'b0}};
+                end else begin
+                  sum_q <= arrive ? total[W-1:0] : base;
+                end
+              end
+
+              assign live[S]     = sum_q != {W{1'b0}};
+              assign sums[S]     = sum_q;
+              assign overflow[S] = arrive && (total[W] || in_wide);
+            end else begin : g_none
+              assign live[S]     = 1'b0;
+              assign sums[S]     = {W{1'b0}};
+              assign overflow[S] = st_valid_i[p] && in_ch == CH && in_id == ID;
+            end
+          end
+        end
+
+        // pick the lowest channel with a sum, then its lowest counter
+        reg     [ RB_NUM_CH-1:0] live_ch;
+        reg                      pick_found;
+        reg     [   RB_CH_W-1:0] first_ch;
+        reg     [       IDS-1:0] ch_live;
+        reg     [RB_ST_ID_W-1:0] first_id;
+        integer                  n;
+
+        always @* begin
+          pick_found = 1'b0;
+          first_ch   = {RB_CH_W{1'b0}};
+          for (n = RB_NUM_CH - 1; n >= 0; n = n - 1) begin
+            live_ch[n] = |live[n*IDS+:IDS];
+            if (live_ch[n]) begin
+              pick_found = 1'b1;
+              first_ch   = n[RB_CH_W-1:0];
+            end
+          end
+          ch_live  = live[first_ch*IDS+:IDS];
+          first_id = {RB_ST_ID_W{1'b0}};
+          for (n = IDS - 1; n >= 0; n = n - 1) begin
+            if (ch_live[n]) begin
+              first_id = n[RB_ST_ID_W-1:0];
+            end
+          end
+        end
+
+        assign pick_ch = first_ch;
+        assign pick_id = first_id;
+
+        wire [W-1:0] pick_sum = sums[{first_ch, first_id}];
+
+        // A two-entry FIFO takes the picked sum, and the sum clears in the same
+        // clock, so that an event that arrives then starts a new sum. The FIFO
+        // takes a pick only when it is not full, so no clear waits for a grant.
+        wire head_full;
+        // fill unused
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [1:0] head_fill;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign load = pick_found && !head_full;
+
+        rb_fifo #(
+            .WIDTH(EVENT_W),
+            .DEPTH(2)
+        ) u_head (
+            .clk(clk),
+            .rst_n(rst_n),
+            .push_i(load),
+            .push_data_i({first_ch, first_id, {(RB_ST_INC_W - W) {1'b0}}, pick_sum}),
+            .pop_i(port_pop[p]),
+            .valid_o(port_valid[p]),
+            .full_o(head_full),
+            .data_o(port_event[p*EVENT_W+:EVENT_W]),
+            .count_o(head_fill)
+        );
+
+        assign port_waiting[p] = port_valid[p] || pick_found;
+        assign port_full[p] = |overflow;
+      end
+
+      // Track the amount that the port holds. Synthesis removes it, because
+      // only the bound checker reads it.
+      reg [HELD_W-1:0] held_q;
+      wire [HELD_W-1:0] held_in = st_valid_i[p] ?
+          {{(HELD_W - RB_ST_INC_W) {1'b0}}, in_inc} : {HELD_W{1'b0}};
+      wire [HELD_W-1:0] held_out = port_pop[p] ?
+          {{(HELD_W - RB_ST_INC_W) {1'b0}}, port_event[p*EVENT_W+:RB_ST_INC_W]} : {HELD_W{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q <= {HELD_W{1'b0}};
+        end else begin
+          held_q <= held_q + held_in - held_out;
+        end
+      end
+
+      assign port_held[p*HELD_W+:HELD_W] = held_q;
     end
   endgenerate
 
@@ -181,7 +324,25 @@ module rb_reg_evq #(
     end
   end
 
-  assign idle_o       = !(|port_valid) && count_q == 0;
+  // amount in the queue, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [HELD_W-1:0] queue_held_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HELD_W-1:0] queue_in = (grant0 ? {{(HELD_W - RB_ST_INC_W) {1'b0}}, first_entry[RB_ST_INC_W-1:0]} :
+      {HELD_W{1'b0}}) + (grant1 ? {{(HELD_W - RB_ST_INC_W) {1'b0}}, second_entry[RB_ST_INC_W-1:0]} :
+      {HELD_W{1'b0}});
+  wire [HELD_W-1:0] queue_out = inc_take_i ? {{(HELD_W - RB_ST_INC_W) {1'b0}}, inc_amount_o} :
+      {HELD_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_held_q <= {HELD_W{1'b0}};
+    end else begin
+      queue_held_q <= queue_held_q + queue_in - queue_out;
+    end
+  end
+
+  assign idle_o       = !(|port_waiting) && count_q == 0;
   assign inc_valid_o  = count_q != 0;
   assign inc_addr_o   = queue_q[read_q][RB_ST_INC_W+:ADDR_W];
   assign inc_amount_o = queue_q[read_q][RB_ST_INC_W-1:0];

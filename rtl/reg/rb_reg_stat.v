@@ -30,6 +30,28 @@ module rb_reg_stat #(
   localparam [ADDR_W-1:0] LAST_ADDR = COUNTERS - 1;
   localparam WAIT_W = 6;
 
+  // Ports 0 to 3 (detector and header ports of lanes 0 and 1), 4 (decoder)
+  // and 8 (records) keep sums, and the parity ports keep FIFOs. The port
+  // order is set at the top level.
+  localparam [15:0] DETECTOR_IDS = 16'd1 << RB_ST_DETECTED;
+  localparam [15:0] HEADER_IDS = (16'd1 << RB_ST_NO_HEADER) | (16'd1 << RB_ST_RESERVED) |
+      (16'd1 << RB_ST_OVERFLOW) | (16'd1 << RB_ST_LOCK_LOSS);
+  localparam [15:0] DECODER_IDS = 16'd1 << RB_ST_ABORTED;
+  localparam [15:0] RECORD_IDS = 16'd1 << RB_ST_DROPPED;
+  localparam [PORTS*16-1:0] SUM_IDS = {
+    RECORD_IDS,
+    {((PORTS - 6) * 16) {1'b0}},
+    DECODER_IDS,
+    HEADER_IDS,
+    DETECTOR_IDS,
+    HEADER_IDS,
+    DETECTOR_IDS
+  };
+  localparam [PORTS*4-1:0] SUM_W = {4'd8, {((PORTS - 6) * 4) {1'b0}}, 4'd4, 4'd1, 4'd1, 4'd1, 4'd1};
+  localparam [PORTS*2-1:0] SUM_LANES = {
+    2'b11, {((PORTS - 6) * 2) {1'b1}}, 2'b11, 2'b10, 2'b10, 2'b01, 2'b01
+  };
+
   // operations
   localparam KIND_W = 2;
   localparam [KIND_W-1:0] KIND_INC = 2'd0;
@@ -58,7 +80,10 @@ module rb_reg_stat #(
   wire                   drained;
 
   rb_reg_evq #(
-      .PORTS(PORTS)
+      .PORTS    (PORTS),
+      .SUM_IDS  (SUM_IDS),
+      .SUM_W    (SUM_W),
+      .SUM_LANES(SUM_LANES)
   ) u_evq (
       .clk         (clk),
       .rst_n       (rst_n),
