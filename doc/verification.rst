@@ -913,7 +913,7 @@ target, and must be listed by name in the README's known issues.
        of channels 0 to 8 and 32 to 40 started 118 samples earlier, so that their header failures
        fall in the clocks of the other channels' detections
      - ``DETECTED`` and ``NO_HEADER`` of every channel while the detector and header ports of
-       both lanes post an event in nine consecutive clocks (a known failure, see the README)
+       both lanes post an event in nine consecutive clocks
 
 The long cases run with ``make load``, outside CI, and their results go to the same folder.
 
