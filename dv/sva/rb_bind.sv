@@ -316,6 +316,7 @@ bind rb_dec rb_dec_chk u_dec_chk (
     .tk_valid       (ln_tk_valid_i),
     .tk_ch          (ln_tk_ch_i),
     .tk_tag         (ln_tk_tag_i),
+    .tk_final       (ln_tk_final_i),
     .ab_valid       (ln_ab_valid_i),
     .ab_ch          (ln_ab_ch_i),
     .ab_tag         (ln_ab_tag_i),
