@@ -876,6 +876,42 @@ is 328). The issue decision reads the channel enables one clock late, so a chunk
 clock of a disable runs, and its message is discarded. The scheduler is written for any channel count and proved at four
 channels (``formal/``).
 
+**Wait bound.** An accepted clock is one in which the datapath takes both a chunk and a marker
+(``sc_chunk_ready_i`` and ``sc_marker_ready_i`` high), and in every accepted clock with work
+waiting a ticket or a marker leaves. A channel's non-final tickets queue behind the first ticket
+of a ready chunk, so the only work that can leave before it is the tickets ahead of that ticket,
+one marker for each descriptor that another channel holds (a disable can abort any of them), and
+the burst-end ticket of a burst that another channel still writes. A channel has at most Q = 4
+tickets waiting (one per 256 steps of its soft buffer) and two descriptors, so a ready chunk
+waits at most (NCH − 1)·(Q + 3) accepted clocks. Burst-end tickets go first, so each descriptor
+that another channel posts during the wait adds two more (its burst-end ticket and its marker),
+and no bound holds without a limit on them. Markers go ahead of every ticket, lowest channel
+first, so a due marker of channel c waits at most 2c accepted clocks, plus one for each
+descriptor that a lower channel posts meanwhile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - accepted clocks without issue, at most
+     - 4 channels
+     - 64 channels
+   * - ready chunk, no descriptor posted elsewhere during the wait
+     - 21
+     - 441
+   * - ready chunk, at most two descriptors posted by each other channel
+     - 33
+     - 693
+   * - due marker of the highest channel, at most two descriptors posted by each lower channel
+     - 12
+     - 252
+
+Two descriptors of one channel are at least a unique word and a header (96 symbols, 8,640 clocks
+at 4 Msym/s) apart, and the datapath accepts at least once every 328 clocks while it decodes and
+its output is not held, so at least 26 accepted clocks pass between them. At four channels a wait
+of 33 accepted clocks therefore sees at most two descriptors of each other channel. At 64
+channels a wait can outlast that spacing, so there the bound is 441 accepted clocks plus two for
+each descriptor that another channel posts during the wait.
+
 Parity, records and registers
 -----------------------------
 

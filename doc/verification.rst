@@ -938,12 +938,23 @@ every top-level test checks them at full size, with the exceptions given below.
        work waits and the datapath takes both kinds of item, one ticket or marker leaves; the
        pending counts, busy flags and queue contents match the reference; no ticket or
        descriptor is lost
+   * - ``rb_dec_sched`` ``link``
+     - as ``prove``, with the ``prove`` properties taken as assumptions
+     - k-induction, depth 2 (Bitwuzla)
+     - a ticket that leaves while its channel has a ready chunk issues it; markers leave lowest
+       channel first; a ready chunk stays ready until it is issued or its burst is aborted
    * - ``rb_dec_sched`` ``bound``
-     - as ``prove``, with each lane posting at most one event every 4 clocks, each channel at
-       most one descriptor every 16 clocks, and neither ready input low for two clocks running
-     - bounded model check from reset, depth 39 (ABC ``bmc3``)
-     - a ready chunk is issued within 32 clocks, for waits that start in the first 5 clocks (a
-       later wait of 36 clocks is reachable, see the README's known issues)
+     - a model of the scheduler's descriptors and ticket counts at 4 channels, with the lane
+       rules of ``prove``, outputs held to the ``prove`` properties, and at most two descriptors
+       posted by each other channel while a channel waits
+     - k-induction, depth 2 (Bitwuzla)
+     - a ready chunk waits at most 33 accepted clocks and a due marker at most 12, with the
+       ranking invariants that give these bounds
+   * - ``rb_dec_sched`` ``reach``
+     - as ``bound``
+     - cover, depth 24
+     - a chunk that has waited 10 accepted clocks while another channel posted a descriptor, a
+       marker that has waited 4
    * - ``rb_dec_sched`` ``cover``
      - as ``prove``
      - cover, depth 16
@@ -964,20 +975,33 @@ every top-level test checks them at full size, with the exceptions given below.
      - a complete burst published, an error response with writes outstanding, a refused burst, a
        stop that cuts an admitted burst, a write launched while an earlier one is unanswered
 
-The ``bound`` task takes the assertions of the ``prove`` task as assumptions. That is sound
-because ``prove`` shows them in every reachable state, and ``bound`` only narrows the inputs. It
-then checks the wait bound alone: a channel whose oldest live burst has a chunk with a ticket not
-yet used is issued that chunk within 32 clocks, unless the burst is aborted first. Because the
-check is bounded, it covers only waits that start in the first 5 clocks after reset, when the
-queues hold few tickets. It does not show the bound for waits that start behind full queues.
+The ``link`` task takes the assertions of the ``prove`` task as assumptions, which is sound because
+``prove`` shows them in every reachable state, and proves from them the three properties of its
+row, which the ``bound`` task needs.
 
-The spacing of descriptors per channel is needed. Without it, the lanes can open a burst for the
-other channels at the lane rate, and a disable or a start can abort it at once. Markers leave
-ahead of every ticket, lowest channel first, and burst-end tickets leave ahead of fill tickets.
-By that order alone, the markers and burst-end tickets of the other channels can hold off a chunk
-or a marker for as long as they keep coming. The check without the spacing found a run in which a
-marker of channel 3 waits 24 clocks, 30 clocks after reset. In the design two descriptors of one channel are at least a unique
-word and a header apart (96 symbols), so the spacing stands for that limit.
+The ``bound`` task does not read the RTL. It proves the wait bound of the design guide's decoder
+section on a model of the scheduler's state: per channel the two descriptors with their abort
+flags, the burst that the lane writes, and the tickets in each queue with those ahead of the
+watched channel's first ticket, leaving free which of the tickets ahead leaves first. The
+scheduler's outputs are free, held only to what ``prove`` and ``link`` show of the RTL in every
+reachable state. A ticket leaves from the head, burst-end queue first. In every accepted clock
+(both ready inputs high) with work waiting a ticket or marker leaves, and a marker whenever one is
+due. Markers go lowest channel first and only for an aborted oldest descriptor. A chunk issues
+only for a live oldest descriptor, and a final chunk only after the lane has finished its burst.
+A ticket that leaves while its channel has a ready chunk issues it, and a ready chunk stays ready
+until it is issued or aborted. The model's lane rules are those of the ``prove`` harness, so
+every run of the scheduler is a run of the model, and the bound holds for the RTL.
+
+While a channel has a ready chunk, the accepted clocks it has waited, plus the tickets ahead of
+its first ticket, plus the descriptors and open bursts of the other channels, never exceed 21
+plus two for every descriptor that another channel posted during the wait. While it has a due
+marker, the accepted clocks it has waited plus the descriptors of lower channels never exceed two
+per lower channel plus one for every descriptor that a lower channel posted. A wait that an abort
+turns from a chunk into a marker is counted afresh. The harness lets each other channel post at
+most two descriptors during one wait, which gives 33 and 12 accepted clocks. The design guide
+gives the reason for that limit. Burst-end tickets go ahead of fill tickets, so without it the
+other channels can hold off a chunk as long as they keep starting and ending bursts. The
+``reach`` task shows that the model's rules still allow long waits, so the proof is not empty.
 
 The records harness drives the units with a parity-side source and an AXI4 subordinate. The
 source sends, per channel, bursts of 1 to 4 records in index order, or an abort after the first
@@ -1010,8 +1034,11 @@ In simulation, ``rb_rec_chk`` checks the first three items as ``a_ring_slot``,
 ``a_reserved_free``, ``a_record_order`` and ``a_record_complete``. It checks the drop count only
 as a total (``a_drop_once``): no channel counts more dropped bursts than bursts that reached the
 ring stage. ``rb_dec_chk`` holds its own reference of the scheduler with the ordering properties,
-and ``a_bounded`` bounds the wait of a chunk or marker in issue opportunities, not in clocks,
-because the lanes and the datapath of the full design are not spaced as in the harness.
+and ``a_bounded`` checks the same wait bound at 64 channels in accepted clocks: a chunk's wait
+against the work ahead of it when the wait began, at most 441, plus two for every descriptor
+posted since by another channel, and a marker's wait against the descriptors of lower channels,
+at most 126, plus one for every descriptor a lower channel posted. ``a_ticket_order`` checks
+that tickets leave their queues first in, first out, burst-end queue first.
 
 Cover points
 ------------

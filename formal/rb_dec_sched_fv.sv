@@ -2,8 +2,7 @@
 module rb_dec_sched_fv #(
     parameter DEPTH = 16,
     // tickets a lane leaves waiting per channel, standing for the soft-buffer capacity
-    parameter QCAP  = 4,
-    parameter BOUND = 32
+    parameter QCAP  = 4
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -595,32 +594,31 @@ module rb_dec_sched_fv #(
     end
   end
 
-`ifdef LIVENESS
-  // ready chunks per channel, and lane activity
+`ifdef LINK
+  // the properties of the issue port that the wait bound rests on
   wire [NCH-1:0] due_vec;
-  wire [NCH-1:0] burst_vec;
+  wire [NCH-1:0] marker_vec;
   genvar gd;
   generate
     for (gd = 0; gd < NCH; gd = gd + 1) begin : g_due
-      assign due_vec[gd]   = chunk_due[gd];
-      assign burst_vec[gd] = ev_bd[gd];
+      assign due_vec[gd]    = chunk_due[gd];
+      assign marker_vec[gd] = ref_valid_q[gd][0] && ref_abort_q[gd][0];
     end
   endgenerate
 
-  rb_dec_sched_wait #(
-      .NCH  (NCH),
-      .CH_W (CH_W),
-      .BOUND(BOUND)
-  ) u_wait (
+  rb_dec_sched_link #(
+      .NCH (NCH),
+      .CH_W(CH_W)
+  ) u_link (
       .clk         (clk),
       .init        (init_q),
-      .due         (due_vec),
-      .issue       (sc_issue),
-      .issue_ch    (sc_ch),
-      .lane_event  (bd_valid | tk_valid | ab_valid),
-      .burst_event (burst_vec),
-      .chunk_ready (chunk_ready),
-      .marker_ready(marker_ready)
+      .chunk_due   (due_vec),
+      .marker_due  (marker_vec),
+      .pop         (sc_tk_pop),
+      .pop_ch      (sc_tk_pop_ch),
+      .issue_chunk (is_chunk),
+      .issue_marker(is_marker),
+      .issue_ch    (sc_ch)
   );
 `endif
 
