@@ -15,6 +15,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
@@ -186,9 +187,9 @@ def apply(row, root):
     return True
 
 
-def copy_tree(row, tracked):
+def copy_tree(row, tracked, label="0"):
     """Copy the tracked files and apply the row's fault to the copy; row None copies the design."""
-    root = os.path.join("build", "mutants", "m%s" % (row["id"] if row else "0"))
+    root = os.path.join("build", "mutants", "m%s" % (row["id"] if row else label))
     shutil.rmtree(root, ignore_errors=True)
     for name in tracked:
         target = os.path.join(root, name)
@@ -207,7 +208,7 @@ def build_env():
     return env
 
 
-def make(root, target, args):
+def make(root, target, args, log):
     # One output file per module, so that a copy recompiles little more than its faulty module.
     command = ["make", "-C", root, "COVERAGE=0", "JOBS=%d" % args.build_jobs, "VL_EXTRA=--output-groups 0",
                target]
@@ -217,13 +218,13 @@ def make(root, target, args):
     except subprocess.TimeoutExpired:
         return "build-timeout"
     if result.returncode != 0:
-        with open(os.path.join(root, "mutant_build.log"), "w") as handle:
+        with open(log, "w") as handle:
             handle.write(result.stdout + result.stderr)
         return "build-error"
     return None
 
 
-def simulate(command, pass_line, root, args, cwd=None, started=None):
+def simulate(command, pass_line, log, args, cwd=None, started=None):
     """Run a test binary: killed by a failed check or the testbench watchdog, never by a time-out."""
     if not command:
         return "no-simulator"
@@ -231,7 +232,7 @@ def simulate(command, pass_line, root, args, cwd=None, started=None):
         result = subprocess.run(command, capture_output=True, text=True, timeout=args.run_timeout, cwd=cwd)
     except subprocess.TimeoutExpired:
         return "timeout"
-    with open(os.path.join(root, "mutant_run.log"), "w") as handle:
+    with open(log, "w") as handle:
         handle.write(result.stdout + result.stderr)
     if result.returncode < 0:
         return "crash"
@@ -282,39 +283,79 @@ def prove(row, root, args):
     return "undecided"
 
 
+def testbench(test):
+    """The Verilator build that a test runs on, or None where the test builds nothing there."""
+    kind, name = test.split(":", 1)
+    return {"unit": "build/unit/%s/unit_tb" % name, "case": "build/rb_tb/rb_tb",
+            "lane": "build/rb_lane_tb/rb_lane_tb"}.get(kind)
+
+
+def keep_log(path, label):
+    """Keep the end of a build or run log."""
+    if not os.path.exists(path):
+        return
+    logs = os.path.join("build", "mutants", "logs")
+    os.makedirs(logs, exist_ok=True)
+    with open(path) as handle:
+        tail = handle.read().splitlines()[-40:]
+    with open(os.path.join(logs, label), "w") as handle:
+        handle.write("\n".join(tail) + "\n")
+
+
+def build_design(target, root, args):
+    """Build one testbench on the copy of the design, which also fills the compiler cache."""
+    log = os.path.join(root, "design.%s.build.log" % target.replace("/", "_"))
+    status = make(root, target, args, log)
+    keep_log(log, os.path.basename(log))
+    return status or "built"
+
+
 def run_one(row, tracked, args, test=None, root=None):
-    """Run one mutant in its own copy and return its status, or a test on a copy of the design."""
+    """Run one mutant in its own copy, or a test on the copy of the design, whose build is done."""
     root = root or copy_tree(row, tracked)
     if root is None:
         return "gone"
-    kind, name = (test or row["test"]).split(":", 1)
+    test = test or row["test"]
+    kind, name = test.split(":", 1)
+    if row is None:
+        label = "design." + test.replace(":", "_")
+        build_log = os.path.join(root, label + ".build.log")
+        run_log = os.path.join(root, label + ".run.log")
+    else:
+        label = os.path.basename(root)
+        build_log = os.path.join(root, "mutant_build.log")
+        run_log = os.path.join(root, "mutant_run.log")
+    target = testbench(test)
+    status = make(root, target, args, build_log) if row is not None and target else None
     sim_flags = ["+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"]
-    if kind == "unit":
-        status = make(root, "build/unit/%s/unit_tb" % name, args) or simulate(
-            [os.path.join(root, "build/unit", name, "unit_tb")] + sim_flags, name, root, args)
+    if status:
+        pass
+    elif kind == "unit":
+        status = simulate([os.path.join(root, "build/unit", name, "unit_tb")] + sim_flags, name, run_log, args)
     elif kind == "case":
-        status = make(root, "build/rb_tb/rb_tb", args) or simulate(
+        status = simulate(
             [os.path.join(root, "build/rb_tb/rb_tb"), "+case=" + os.path.abspath(os.path.join("build/cases", name))]
-            + sim_flags, "rb_tb", root, args)
+            + sim_flags, "rb_tb", run_log, args)
     elif kind in ("lane", "lane-sim"):
-        out = os.path.abspath(os.path.join(root, "build", "lane_out"))
+        # The tests on the design share its copy, so each writes its own output folder.
+        out = os.path.abspath(os.path.join(root, "build", "lane_out", kind + "_" + name))
         shutil.rmtree(out, ignore_errors=True)
         os.makedirs(out)
         case = os.path.abspath(os.path.join("build", "lane", name))
         if kind == "lane":
-            status = make(root, "build/rb_lane_tb/rb_lane_tb", args) or simulate(
+            status = simulate(
                 [os.path.join(root, "build/rb_lane_tb/rb_lane_tb"), "+case=" + case, "+out=" + out] + sim_flags,
-                None, root, args)
+                None, run_log, args)
         else:
             # The simulator compiles and runs in one call, so only a log that shows the testbench
             # started tells a failed run from a build error.
             status = simulate(shlex.split(args.sim_lane) + ["+seed=1", "+case=" + case, "+out=" + out], None,
-                              root, args, cwd=root, started=r"^lane tb: case ")
+                              run_log, args, cwd=root, started=r"^lane tb: case ")
         if status == "survived":
             # the run passes only when its boundary files match the bit-true model
             compare = subprocess.run([sys.executable, "dv/model/lanecmp.py", case, out], capture_output=True,
                                      text=True)
-            with open(os.path.join(root, "mutant_run.log"), "a") as handle:
+            with open(run_log, "a") as handle:
                 handle.write(compare.stdout + compare.stderr)
             lines = [line for line in compare.stdout.splitlines() if line.strip()]
             if compare.returncode != 0 or not lines or not lines[-1].startswith("PASS rb_lane_tb"):
@@ -323,19 +364,36 @@ def run_one(row, tracked, args, test=None, root=None):
         status = prove(row, root, args)
     else:
         status = "no-test"
-    # keep the end of each run's log
-    logs = os.path.join("build", "mutants", "logs")
-    os.makedirs(logs, exist_ok=True)
-    for name in ("mutant_build.log", "mutant_run.log"):
-        if os.path.exists(os.path.join(root, name)):
-            with open(os.path.join(root, name)) as handle:
-                tail = handle.read().splitlines()[-40:]
-            label = os.path.basename(root) if row else "design." + (test or "").replace(":", "_")
-            with open(os.path.join(logs, "%s.%s" % (label, name)), "w") as handle:
-                handle.write("\n".join(tail) + "\n")
+    for path, suffix in ((build_log, "mutant_build.log"), (run_log, "mutant_run.log")):
+        keep_log(path, "%s.%s" % (label, suffix))
     if row is not None and status in ("killed", "equivalent"):
         shutil.rmtree(root, ignore_errors=True)
     return status
+
+
+# Start order, longest work first: a top-level row rebuilds the whole testbench, and a proof can
+# take minutes of solver time.
+ORDER = {"case": 1, "proof": 2, "lane": 3, "lane-sim": 4, "unit": 6}
+
+
+def schedule(tasks, jobs, results):
+    """Run tasks of (key, order, needs, work) on jobs threads, each once the keys it needs are done."""
+    waiting = sorted(tasks, key=lambda task: task[1])
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while waiting or running:
+            for task in list(waiting):
+                if len(running) >= jobs:
+                    break
+                if all(need in results for need in task[2]):
+                    waiting.remove(task)
+                    running[pool.submit(task[3])] = task[0]
+            if not running:
+                raise RuntimeError("mutants: tasks wait on work that never runs")
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                results[running.pop(future)] = future.result()
+    return results
 
 
 def known_issues():
@@ -377,35 +435,65 @@ def run(args):
             return 1
 
     # Every simulated test must pass on the design itself, or a failure would count as a kill.
-    # These runs also fill the compiler cache for the copies.
+    # The testbenches are built on a copy of the design before any copy of a mutant, so that the
+    # copies find the unchanged files in the compiler cache. The mutants run alongside the tests
+    # on the design, and a row whose test fails there is reported as such.
     tests = sorted({r["test"] for r in rows if not r.get("waiver") and not r["test"].startswith("proof:")})
-    baseline = {}
     design = copy_tree(None, tracked) if tests else None
-    for test in tests:
-        print("mutants: %s on the design" % test, flush=True)
-        baseline[test] = run_one(None, tracked, args, test, design)
-        print("mutants: %s on the design: %s" % (test, "passes" if baseline[test] == "survived"
-                                                 else baseline[test]), flush=True)
+    targets = sorted({testbench(test) for test in tests if testbench(test)},
+                     key=lambda target: (not target.endswith("rb_tb"), target))
+    results_of = {}
+    tasks = []
+    for number, target in enumerate(targets):
+        def work(target=target):
+            print("mutants: build %s on the design" % target, flush=True)
+            start = time.time()
+            status = build_design(target, design, args)
+            print("mutants: build %s on the design: %s, %d s" % (target, status, time.time() - start), flush=True)
+            return status
+        tasks.append(("build " + target, (0, number), [], work))
+    for number, test in enumerate(tests):
+        def work(test=test):
+            start = time.time()
+            if testbench(test) and results_of.get("build " + testbench(test)) != "built":
+                status = "build-error"
+            else:
+                print("mutants: %s on the design" % test, flush=True)
+                status = run_one(None, tracked, args, test, design)
+            print("mutants: %s on the design: %s, %d s" % (test, "passes" if status == "survived" else status,
+                                                           time.time() - start), flush=True)
+            return status
+        needs = ["build " + testbench(test)] if testbench(test) else []
+        tasks.append(("design " + test, (5, number), needs, work))
 
     statuses = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for row in rows:
-            if row.get("waiver"):
-                statuses[row["id"]] = "waived"
-                print("mutant %s: waived (%s)" % (row["id"], row["waiver"]), flush=True)
-                continue
-            if baseline.get(row["test"], "survived") != "survived":
-                statuses[row["id"]] = "no-baseline"
-                print("mutant %s: %s fails on the design" % (row["id"], row["test"]), flush=True)
-                continue
+    for row in rows:
+        if row.get("waiver"):
+            statuses[row["id"]] = "waived"
+            print("mutant %s: waived (%s)" % (row["id"], row["waiver"]), flush=True)
+            continue
+
+        def work(row=row):
             print("mutant %s (%s %s:%s %s) against %s" % (row["id"], row["unit"], row["file"], row["line"],
                                                         row["kind"], row["test"]), flush=True)
-            futures[pool.submit(run_one, row, tracked, args)] = row
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            statuses[row["id"]] = future.result()
-            print("mutant %s: %s" % (row["id"], statuses[row["id"]]), flush=True)
+            start = time.time()
+            status = run_one(row, tracked, args)
+            print("mutant %s: %s, %d s" % (row["id"], status, time.time() - start), flush=True)
+            return status
+        kind = row["test"].split(":", 1)[0]
+        needs = ["build " + testbench(row["test"])] if testbench(row["test"]) else []
+        tasks.append(("mutant " + row["id"], (ORDER.get(kind, 6), int(row["id"])), needs, work))
+
+    schedule(tasks, args.jobs, results_of)
+    for row in rows:
+        if row.get("waiver"):
+            continue
+        baseline = results_of.get("design " + row["test"], "survived")
+        if baseline != "survived":
+            statuses[row["id"]] = "no-baseline"
+            print("mutant %s: %s fails on the design (%s)" % (row["id"], row["test"], baseline), flush=True)
+        else:
+            statuses[row["id"]] = results_of["mutant " + row["id"]]
 
     # results in table order
     print()
