@@ -210,6 +210,8 @@ def build_env():
 
 def make(root, target, args, log):
     # One output file per module, so that a copy recompiles little more than its faulty module.
+    # The copies keep the tests' -O1. At -O0 the top-level cases ran about three times as long,
+    # which costs more than the compiler cache leaves to gain on the few files that a fault changes.
     command = ["make", "-C", root, "COVERAGE=0", "JOBS=%d" % args.build_jobs, "VL_EXTRA=--output-groups 0",
                target]
     try:
