@@ -187,9 +187,9 @@ def apply(row, root):
     return True
 
 
-def copy_tree(row, tracked, label="0"):
+def copy_tree(row, tracked):
     """Copy the tracked files and apply the row's fault to the copy; row None copies the design."""
-    root = os.path.join("build", "mutants", "m%s" % (row["id"] if row else label))
+    root = os.path.join("build", "mutants", "m%s" % (row["id"] if row else "0"))
     shutil.rmtree(root, ignore_errors=True)
     for name in tracked:
         target = os.path.join(root, name)
