@@ -11,6 +11,8 @@ SLANG ?= slang
 SEED ?= 1
 JOBS ?= 2
 RUN_TIMEOUT ?= 900
+# full_load ran about 17 minutes on a loaded machine, past RUN_TIMEOUT.
+LOAD_TIMEOUT ?= 3600
 
 BUILD := build
 RESULTS := $(BUILD)/test
@@ -301,6 +303,7 @@ load:
 	echo "$$failed of $(words $(LOAD_NAMES)) load tests failed"; \
 	[ $$unexpected -eq 0 ]
 
+load-runs: RUN_TIMEOUT = $(LOAD_TIMEOUT)
 load-runs: $(LOAD_NAMES:%=$(RESULTS)/%.result)
 
 # Channel 37 must give the same records, every field but the record sequence number, alone and
