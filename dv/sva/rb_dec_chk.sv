@@ -374,7 +374,12 @@ module rb_dec_chk #(
       longest       <= best;
       longest_limit <= best_limit;
 
-      // tickets enter their queue and leave from the burst-end queue first
+      // Tickets leave from the burst-end queue first and enter at the tail. The pop takes the
+      // head of the clock's start, so it goes before this clock's pushes.
+      if (sc_tk_pop) begin
+        if (end_q.size() != 0) void'(end_q.pop_front());
+        else if (fill_q.size() != 0) void'(fill_q.pop_front());
+      end
       for (int l = 0; l < 2; l++) begin
         int g;
         g = l * 32 + int'(tk_ch[l*5+:5]);
@@ -382,10 +387,6 @@ module rb_dec_chk #(
           if (tk_final[l]) end_q.push_back(g);
           else fill_q.push_back(g);
         end
-      end
-      if (sc_tk_pop) begin
-        if (end_q.size() != 0) void'(end_q.pop_front());
-        else if (fill_q.size() != 0) void'(fill_q.pop_front());
       end
     end
   end
