@@ -127,17 +127,17 @@ module rb_hdr_chk #(
         if (start[c]) begin
           rec_waiting[c] <= 1'b0;
           rec_cut[c] <= 1'b0;
-        end else if (rec_launch && launch_ch == 5'(c)) begin
-          rec_waiting[c] <= 1'b1;
-          rec_age[c] <= '0;
-          rec_cut[c] <= 1'b0;
-        end else if (rec_post && rec_post_ch == 5'(c)) begin
-          rec_waiting[c] <= 1'b0;
-        end else if (rec_waiting[c] && rec_age[c] != '1) begin
-          rec_age[c] <= rec_age[c] + 1'b1;
-        end
-        if (!start[c] && !(rec_launch && launch_ch == 5'(c)) && rec_waiting[c] && !enable[c]) begin
-          rec_cut[c] <= 1'b1;
+        end else begin
+          if (rec_launch && launch_ch == 5'(c)) rec_cut[c] <= 1'b0;
+          else if (rec_waiting[c] && !enable[c]) rec_cut[c] <= 1'b1;
+          if (rec_launch && launch_ch == 5'(c)) begin
+            rec_waiting[c] <= 1'b1;
+            rec_age[c] <= '0;
+          end else if (rec_post && rec_post_ch == 5'(c)) begin
+            rec_waiting[c] <= 1'b0;
+          end else if (rec_waiting[c] && rec_age[c] != '1) begin
+            rec_age[c] <= rec_age[c] + 1'b1;
+          end
         end
       end
     end
