@@ -1,0 +1,179 @@
+rb_ldpc design guide
+====================
+
+The pool has four kinds of unit around two decoder cores. The input unit (``rb_ldpc_in``)
+parses each packet, latches its profile and writes its LLRs, repacked into block columns, into a
+free loading buffer of a core. The code table unit (``rb_ldpc_table``) holds the profiles, one
+copy of the block lists per core and the busy counts. Each core (``rb_ldpc_core``) decodes one
+codeword while the next one loads. The output unit (``rb_ldpc_out``) sends the results in input
+order, as the order queue between the input and the output gives it. The register unit
+(``rb_ldpc_reg``) decodes APB, keeps the control, statistics and interrupt registers and passes
+profile and table accesses to the table unit.
+
+::
+
+               +--> core 0 --+
+   s_axis --> input ---------+-----------------> output --> m_axis
+               +--> core 1 --+         ^
+               |   ^ table copies      |
+               +-> order queue --------+
+   APB --> registers --> code table and profiles
+
+Decoding arithmetic
+-------------------
+
+This section fixes every bit of the decoder's result. The bit-true model follows it, and every
+stall, bypass or reordering inside a core leaves the result unchanged.
+
+Notation. A packet's profile gives Z, nb, mb, the iteration limit I, the early termination flag
+and the offset β (0 to 3). Its layers are the table's first layers as the interface
+specification defines them, layer l with blocks j = 0 to w_l − 1 in table order, block j with
+column c_j and shift s_j. Check row r of layer l (0 ≤ r < Z) reads coded bit
+v(l, r, j) = c_j·Z + ((r + s_j) mod Z) for each of its blocks. sat(x, m) clamps x to [−m, m].
+
+Quantities and widths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - width
+     - range
+   * - input LLR L_v
+     - 8 bits, two's complement
+     - −128 to 127
+   * - posterior P_v
+     - 8 bits, two's complement
+     - −127 to 127
+   * - check message R
+     - sign and 5-bit magnitude
+     - −31 to 31
+   * - difference Q = P − R
+     - 9 bits, two's complement
+     - −158 to 158
+
+Start. P_v = sat(L_v, 127), so −128 becomes −127. Every stored check message is 0.
+
+Layer update. Layers run in table order, iteration after iteration. For layer l, and each row r
+and block j:
+
+1. Q_j = P_v − R_old_j, where v = v(l, r, j) and R_old_j is the message this row gave block j the
+   last time the layer ran (0 in the first iteration). No saturation is needed.
+2. a_j = min(|Q_j|, 31), and σ_j = 1 when Q_j < 0, else 0.
+3. m1 = the least a_j. The index i1 is the lowest j with a_j = m1. m2 = the least a_j over
+   j ≠ i1, and 31 when the layer has one block. S = XOR of every σ_j.
+4. The new message to block j has magnitude max(m − β, 0), with m = m2 for j = i1 and m = m1
+   otherwise, and sign S XOR σ_j (negative when 1). A message of magnitude 0 is 0 whatever its
+   sign.
+5. P_v = sat(Q_j + R_new_j, 127).
+
+All blocks of a layer read their posteriors before any of the layer's posteriors is written, and
+layer l + 1 reads what layer l wrote. Within a layer every column is distinct.
+
+Hard decision. d_v = 1 when P_v < 0, else 0. The sign of an input is h_v = 1 when L_v < 0.
+
+Early termination. With the profile's ``ET`` bit set, a core stops after iteration t when, during
+that iteration:
+
+- every row of every layer had an even number of blocks with d of the posterior it wrote
+  (step 5) equal to 1, and
+- no write of step 5 changed d_v from its value before that write.
+
+When both hold, the hard decisions at the end of the iteration are those that each layer checked,
+so the codeword satisfies every check. Without ``ET``, or when the condition fails, decoding ends
+after iteration I. ``ITERATIONS`` is the number of the last iteration run.
+
+Result. After the last iteration:
+
+- ``PARITY`` is 1 when, for every layer l and row r, the XOR of d_v(l, r, j) over the layer's
+  blocks is 0. The core evaluates it in a syndrome pass over the final decisions, because a check
+  passed during the iterations can be broken by a later layer.
+- ``FLIPS`` is the count of v < n with d_v ≠ h_v.
+- The information bits are d_0 to d_(k−1).
+
+A table error (interface specification, Codes) gives the table error status. The model checks
+the table before it decodes, and the core finds every illegal entry during the first iteration,
+because that iteration reads every entry of the profile's layers.
+
+Reference packets. The test generators scale LLRs to 2·y/σ² × 4, rounded to the nearest integer
+and clamped to −127 to 127, for BPSK symbols y = ±1 (bit 0 sent as +1) with noise variance
+σ² = 1/(2·R·Eb/N0).
+
+Unit interfaces
+---------------
+
+The units meet at the ports below. Widths and field positions are localparams of
+``rb_ldpc_defs.vh``.
+
+Input to core c (one set per core):
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``ld_free``
+     - 1
+     - core to input: the core's loading buffer can take a whole codeword now
+   * - ``ld_we``
+     - 1
+     - write block column ``ld_col`` of the loading buffer
+   * - ``ld_col``
+     - 5
+     - block column
+   * - ``ld_data``
+     - 512
+     - Z LLRs, LLR r of the column in bits 8r + 7 to 8r, bytes at Z and above 0
+   * - ``ld_start``
+     - 1
+     - one clock: the loaded codeword is complete and may decode with ``ld_params``
+   * - ``ld_params``
+     - 30
+     - Z, nb, mb, iteration limit, ET, offset and profile, as ``LDPC_PAR_*``
+
+The input writes columns 0 to nb − 1 in order, at most one a clock, and raises ``ld_start`` after
+the last one, only for a packet of the right length. A packet that is abandoned leaves the
+loading buffer free. ``ld_free`` may fall only in the clock after ``ld_start``.
+
+Core c to the output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``res_valid``
+     - 1
+     - the core's oldest finished codeword is ready
+   * - ``res_status``
+     - 20
+     - its flips, iterations, parity and table error, as ``LDPC_RES_*``
+   * - ``res_rd`` and ``res_beat``
+     - 1 and 4
+     - read information beat ``res_beat`` of that codeword
+   * - ``res_data``
+     - 128
+     - the beat, in the clock after ``res_rd``
+   * - ``res_done``
+     - 1
+     - one clock: the codeword has left, free its output buffer
+
+A core finishes codewords in the order they started. It holds two finished codewords and waits
+before a third.
+
+Core c to its table copy: ``tbl_req`` and ``tbl_addr`` (11 bits: profile and entry) ask for an
+entry, ``tbl_gnt`` grants the request in the same clock, and ``tbl_data`` (12 bits, as
+``LDPC_TE_*``) carries the entry in the clock after the grant. A register access to the table
+takes the copy's port for a clock, so that clock's request is not granted.
+
+The order queue (``rb_fifo``, ``LDPC_OQ_W`` bits, ``QUEUE_DEPTH`` deep) is pushed by the input at
+a packet's end and popped by the output after the packet's last beat. Its entry holds the tag,
+profile, core, error code and k.
+
+The table unit takes ``hdr_accept`` and ``hdr_prof`` from the input and ``st_depart`` and
+``st_prof`` from the output to keep a busy count per profile, and gives the input the enables and
+parameters of the eight profiles. The register unit passes profile and table accesses to it as a
+request with address, write flag and data, and it answers with a done pulse, read data and an
+error flag.
