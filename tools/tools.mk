@@ -8,9 +8,11 @@ SIM_RUN = $(SIM_TOOL) sim --timescale 1ps/1ps --stop-after-errors 20 -f $(1) --t
 # their simulation models are read as trusted files that declare the ports and nothing more.
 ELAB_TOOL ?= gatesyn
 ELAB_MACROS = $(filter %.v,$(shell cat $(MACRO_LIST)))
-ELAB_RUN = $(ELAB_TOOL) lint --top rb_top --rules chip --no-latches \
+# $(call ELAB_RUN_FOR,top,file list)
+ELAB_RUN_FOR = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches \
 	$(foreach macro,$(ELAB_MACROS),--ours $(macro) --blackbox $(basename $(notdir $(macro)))) \
-	-f $(RTL_LIST)
+	-f $(2)
+ELAB_RUN = $(call ELAB_RUN_FOR,rb_top,$(RTL_LIST))
 
 # versions for the tool list
 TOOL_VERSIONS = gatesyn laypnr poppy eqcheck
