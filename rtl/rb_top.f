@@ -20,6 +20,8 @@ rtl/lane/rb_det_ctl.v
 rtl/lane/rb_det.v
 rtl/lane/rb_car_rot.v
 rtl/lane/rb_car_lock.v
+rtl/lane/rb_car_mbox.v
+rtl/lane/rb_car_line.v
 rtl/lane/rb_car.v
 rtl/lane/rb_hdr_bfly.v
 rtl/lane/rb_hdr_fht.v

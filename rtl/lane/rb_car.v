@@ -41,21 +41,9 @@ module rb_car (
 
   `include "rb_defs.vh"
   `include "rb_regs.vh"
-  `include "rb_tim_coef.vh"
 
-  // delay line
+  // pairs between the newest symbol and the loop
   localparam DELAY = 12;
-  localparam LINE_ADDR_W = 4;
-  localparam LINE_DEPTH = RB_LANE_CH << LINE_ADDR_W;
-  localparam PAIR_W = 1 + 4 * RB_MF_W;
-  localparam FILL_W = 4;
-  localparam [FILL_W-1:0] FILL_MAX = {FILL_W{1'b1}};
-
-  // The matched filter reaches eight pairs back, so a pair's output holds
-  // interpolants of one timing phase only after nine pairs of one tseq.
-  localparam STREAK_W = 4;
-  localparam CLEAN_PAIRS = RB_MF_HALF / 2 + 1;
-  localparam [STREAK_W-1:0] STREAK_CLEAN = CLEAN_PAIRS[STREAK_W-1:0];
 
   // loop arithmetic
   localparam ACC_W = 32;
@@ -79,14 +67,10 @@ module rb_car (
   localparam COUNT_W = 8;
   localparam [RB_POS_W-1:0] HDR_LAST = RB_HDR_LEN - 1;
   localparam [RB_POS_W-1:0] SET_LAST = RB_HDR_LEN + SET_PAYLOAD - 1;
-  localparam [RB_POS_W-1:0] POS_MAX = {RB_POS_W{1'b1}};
 
   // context layouts
-  localparam SEQ_W = 2 * RB_MF_W + FILL_W + 1 + RB_POS_W + 2 + STREAK_W + 1;
   localparam TRACK_W = ACC_W + AVG_W + POWER_W + 2 * (HM2_W + HM4_W + COUNT_W);
   localparam INFO_W = RB_TIME_W + RB_FREQ_W + RB_BSEQ_W;
-
-  genvar c;
 
   // input stage c0
 
@@ -122,119 +106,97 @@ module rb_car (
   wire live_c0 = valid_c0 && rg_ch_enable_i[ch_c0] &&
       (rg_ch_epoch_i[ch_c0*RB_EPOCH_W+:RB_EPOCH_W] == epoch_c0);
 
-  // first visit and seed mailbox
+  // seed mailbox
 
-  reg [RB_LANE_CH-1:0] first_q;
-  reg [RB_LANE_CH-1:0] mb_pend_q;
-  reg [RB_LANE_CH-1:0] mb_half_q;
-  reg [RB_LANE_CH-1:0] mb_tseq_q;
-  reg [RB_EPOCH_W-1:0] mb_epoch_q[0:RB_LANE_CH-1];
-  reg [RB_SYM_W-1:0] mb_sym_q[0:RB_LANE_CH-1];
-  reg [RB_FREQ_W-1:0] mb_freq_q[0:RB_LANE_CH-1];
-  reg [RB_PHASE_W-1:0] mb_phase_q[0:RB_LANE_CH-1];
+  wire                  mb_post;
+  wire                  first_c1;
+  wire                  seed_c1;
+  wire                  seed_half_c1;
+  wire                  seed_tseq_c1;
+  wire [ RB_FREQ_W-1:0] seed_freq_c1;
+  wire [RB_PHASE_W-1:0] seed_phase_c1;
+  wire [  RB_SYM_W-1:0] line_sym_c0;
 
-  wire                  mb_post = dt_cs_valid_i && rg_ch_enable_i[dt_cs_ch_i] &&
-      (rg_ch_epoch_i[dt_cs_ch_i*RB_EPOCH_W+:RB_EPOCH_W] == dt_cs_epoch_i);
+  rb_car_mbox u_mbox (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rg_ch_enable_i (rg_ch_enable_i),
+      .rg_ch_start_i  (rg_ch_start_i),
+      .rg_ch_epoch_i  (rg_ch_epoch_i),
+      .dt_cs_valid_i  (dt_cs_valid_i),
+      .dt_cs_ch_i     (dt_cs_ch_i),
+      .dt_cs_epoch_i  (dt_cs_epoch_i),
+      .dt_cs_hdr_sym_i(dt_cs_hdr_sym_i),
+      .dt_cs_half_i   (dt_cs_half_i),
+      .dt_cs_tseq_i   (dt_cs_tseq_i),
+      .dt_cs_freq_i   (dt_cs_freq_i),
+      .dt_cs_phase_i  (dt_cs_phase_i),
+      .mb_live_i      (live_c0),
+      .mb_mid_i       (phase_c0),
+      .mb_ch_i        (ch_c0),
+      .mb_epoch_i     (epoch_c0),
+      .mb_sym_i       (line_sym_c0),
+      .mb_post_o      (mb_post),
+      .mb_first_o     (first_c1),
+      .mb_seed_o      (seed_c1),
+      .mb_half_o      (seed_half_c1),
+      .mb_tseq_o      (seed_tseq_c1),
+      .mb_freq_o      (seed_freq_c1),
+      .mb_phase_o     (seed_phase_c1)
+  );
 
-  // compare the delayed symbol with the seed
-  wire [RB_SYM_W-1:0] line_sym_c0 = sym_c0 - DELAY[RB_SYM_W-1:0];
-  wire [RB_SYM_W-1:0] seed_gap_c0 = line_sym_c0 - mb_sym_q[ch_c0];
-  wire seed_stale_c0 = mb_epoch_q[ch_c0] != epoch_c0;
-  wire                  mb_take = live_c0 && phase_c0 && mb_pend_q[ch_c0] &&
-      (seed_stale_c0 || !seed_gap_c0[RB_SYM_W-1]);
-  wire seed_c0 = mb_take && !seed_stale_c0 && (seed_gap_c0 == {RB_SYM_W{1'b0}});
+  // delay line and stage c1: sequence, seed start and sample choice
 
-  // A post in the clock of a take is kept for the next visit. A post in the
-  // clock of a channel start belongs to the channel's previous life and is dropped.
-  generate
-    for (c = 0; c < RB_LANE_CH; c = c + 1) begin : g_mailbox
-      wire post_here = mb_post && (dt_cs_ch_i == c);
-      wire take_here = mb_take && (ch_c0 == c);
+  wire [RB_LCH_W-1:0] ch_c1;
+  wire                run_c1;
+  wire                start_c1;
+  wire [RB_POS_W-1:0] next_pos_c1;
+  wire                seeded_c1;
+  wire                clean_c1;
+  wire [ RB_MF_W-1:0] sample_i_c1;
+  wire [ RB_MF_W-1:0] sample_q_c1;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mb_pend_q[c] <= 1'b0;
-          first_q[c]   <= 1'b0;
-        end else begin
-          if (rg_ch_start_i[c]) begin
-            mb_pend_q[c] <= 1'b0;
-          end else if (post_here) begin
-            mb_pend_q[c] <= 1'b1;
-          end else if (take_here) begin
-            mb_pend_q[c] <= 1'b0;
-          end
-          if (rg_ch_start_i[c]) begin
-            first_q[c] <= 1'b1;
-          end else if (live_c0 && (ch_c0 == c)) begin
-            first_q[c] <= 1'b0;
-          end
-        end
-      end
-    end
-  endgenerate
-
-  // store the seed fields
-  always @(posedge clk) begin
-    if (mb_post) begin
-      mb_half_q[dt_cs_ch_i]  <= dt_cs_half_i;
-      mb_tseq_q[dt_cs_ch_i]  <= dt_cs_tseq_i;
-      mb_epoch_q[dt_cs_ch_i] <= dt_cs_epoch_i;
-      mb_sym_q[dt_cs_ch_i]   <= dt_cs_hdr_sym_i;
-      mb_freq_q[dt_cs_ch_i]  <= dt_cs_freq_i;
-      mb_phase_q[dt_cs_ch_i] <= dt_cs_phase_i;
-    end
-  end
+  rb_car_line #(
+      .DELAY(DELAY)
+  ) u_line (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ln_valid_i    (valid_c0),
+      .ln_live_i     (live_c0),
+      .ln_ch_i       (ch_c0),
+      .ln_phase_i    (phase_c0),
+      .ln_sym_i      (sym_c0),
+      .ln_tseq_i     (tseq_c0),
+      .ln_i_i        (i_c0),
+      .ln_q_i        (q_c0),
+      .ln_first_i    (first_c1),
+      .ln_seed_i     (seed_c1),
+      .ln_seed_half_i(seed_half_c1),
+      .ln_seed_tseq_i(seed_tseq_c1),
+      .ln_line_sym_o (line_sym_c0),
+      .ln_ch_o       (ch_c1),
+      .ln_run_o      (run_c1),
+      .ln_start_o    (start_c1),
+      .ln_pos_o      (next_pos_c1),
+      .ln_seeded_o   (seeded_c1),
+      .ln_clean_o    (clean_c1),
+      .ln_i_o        (sample_i_c1),
+      .ln_q_o        (sample_q_c1)
+  );
 
   // context RAMs
 
-  wire                            seq_we;
-  wire [               SEQ_W-1:0] seq_wdata;
-  wire [               SEQ_W-1:0] seq_rdata;
-  wire                            line_we;
-  wire [LINE_ADDR_W+RB_LCH_W-1:0] line_waddr;
-  wire [              PAIR_W-1:0] line_wdata;
-  wire [              PAIR_W-1:0] line_rdata;
-  wire                            phase_we;
-  wire [               ACC_W-1:0] phase_wdata;
-  wire [               ACC_W-1:0] phase_rdata;
-  wire                            track_re;
-  wire                            track_we;
-  wire [             TRACK_W-1:0] track_wdata;
-  wire [             TRACK_W-1:0] track_rdata;
-  wire                            info_re;
-  wire [              INFO_W-1:0] info_rdata;
-  reg  [            RB_LCH_W-1:0] ch_c1;
-  reg  [            RB_LCH_W-1:0] ch_c6;
-  reg  [            RB_LCH_W-1:0] ch_c8;
-
-  // sequence state, written in c1
-  rb_ram_1r1w #(
-      .DEPTH(RB_LANE_CH),
-      .WIDTH(SEQ_W),
-      .MACRO(1)
-  ) u_seq_ram (
-      .clk        (clk),
-      .ram_re_i   (valid_c0),
-      .ram_raddr_i(ch_c0),
-      .ram_rdata_o(seq_rdata),
-      .ram_we_i   (seq_we),
-      .ram_waddr_i(ch_c1),
-      .ram_wdata_i(seq_wdata)
-  );
-
-  // symbol pairs, sixteen per channel
-  rb_ram_1r1w #(
-      .DEPTH(LINE_DEPTH),
-      .WIDTH(PAIR_W)
-  ) u_line_ram (
-      .clk        (clk),
-      .ram_re_i   (valid_c0 && phase_c0),
-      .ram_raddr_i({ch_c0, line_sym_c0[LINE_ADDR_W-1:0]}),
-      .ram_rdata_o(line_rdata),
-      .ram_we_i   (line_we),
-      .ram_waddr_i(line_waddr),
-      .ram_wdata_i(line_wdata)
-  );
+  wire                phase_we;
+  wire [   ACC_W-1:0] phase_wdata;
+  wire [   ACC_W-1:0] phase_rdata;
+  wire                track_re;
+  wire                track_we;
+  wire [ TRACK_W-1:0] track_wdata;
+  wire [ TRACK_W-1:0] track_rdata;
+  wire                info_re;
+  wire [  INFO_W-1:0] info_rdata;
+  reg  [RB_LCH_W-1:0] ch_c6;
+  reg  [RB_LCH_W-1:0] ch_c8;
 
   // carrier phase, written in c8
   rb_ram_1r1w #(
@@ -280,126 +242,13 @@ module rb_car (
       .ram_wdata_i({dt_cs_time_i, dt_cs_freq_i, dt_cs_bseq_i})
   );
 
-  // stage c1: sequence, seed start and sample choice
+  // stage c1: epoch and seed clamp
 
-  reg                   valid_c1;
-  reg [ RB_EPOCH_W-1:0] epoch_c1;
-  reg                   phase_c1;
-  reg [LINE_ADDR_W-1:0] sym_c1;
-  reg                   tseq_c1;
-  reg [    RB_MF_W-1:0] i_c1;
-  reg [    RB_MF_W-1:0] q_c1;
-  reg                   first_c1;
-  reg                   seed_c1;
-  reg                   seed_half_c1;
-  reg                   seed_tseq_c1;
-  reg [  RB_FREQ_W-1:0] seed_freq_c1;
-  reg [ RB_PHASE_W-1:0] seed_phase_c1;
-
-  // carry the item and its seed
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_c1 <= 1'b0;
-    end else begin
-      valid_c1 <= live_c0;
-    end
-  end
+  reg [RB_EPOCH_W-1:0] epoch_c1;
 
   always @(posedge clk) begin
-    ch_c1         <= ch_c0;
-    epoch_c1      <= epoch_c0;
-    phase_c1      <= phase_c0;
-    sym_c1        <= sym_c0[LINE_ADDR_W-1:0];
-    tseq_c1       <= tseq_c0;
-    i_c1          <= i_c0;
-    q_c1          <= q_c0;
-    first_c1      <= first_q[ch_c0];
-    seed_c1       <= seed_c0;
-    seed_half_c1  <= mb_half_q[ch_c0];
-    seed_tseq_c1  <= mb_tseq_q[ch_c0];
-    seed_freq_c1  <= mb_freq_q[ch_c0];
-    seed_phase_c1 <= mb_phase_q[ch_c0];
+    epoch_c1 <= epoch_c0;
   end
-
-  wire [ RB_MF_W-1:0] hold_i_c1;
-  wire [ RB_MF_W-1:0] hold_q_c1;
-  wire [  FILL_W-1:0] fill_c1;
-  wire                active_c1;
-  wire [RB_POS_W-1:0] pos_c1;
-  wire                burst_tseq_c1;
-  wire                burst_half_c1;
-  wire [STREAK_W-1:0] streak_c1;
-  wire                streak_tseq_c1;
-
-  // use initial values on the first visit
-  assign {
-    hold_i_c1,
-    hold_q_c1,
-    fill_c1,
-    active_c1,
-    pos_c1,
-    burst_tseq_c1,
-    burst_half_c1,
-    streak_c1,
-    streak_tseq_c1
-  } = first_c1 ? {SEQ_W{1'b0}} : seq_rdata;
-
-  wire pair_c1 = valid_c1 && phase_c1;
-  wire start_c1 = pair_c1 && seed_c1 && (fill_c1 >= DELAY[FILL_W-1:0]);
-  wire run_c1 = pair_c1 && (active_c1 || start_c1);
-
-  // advance the burst
-  wire [RB_POS_W-1:0] next_pos_c1 = start_c1 ? {RB_POS_W{1'b0}} :
-      (run_c1 && (pos_c1 != POS_MAX)) ? pos_c1 + 1'b1 : pos_c1;
-  wire next_tseq_c1 = start_c1 ? seed_tseq_c1 : burst_tseq_c1;
-  wire next_half_c1 = start_c1 ? seed_half_c1 : burst_half_c1;
-  wire [FILL_W-1:0] next_fill_c1 = (pair_c1 && (fill_c1 != FILL_MAX)) ? fill_c1 + 1'b1 : fill_c1;
-  wire [RB_MF_W-1:0] next_hold_i_c1 = phase_c1 ? hold_i_c1 : i_c1;
-  wire [RB_MF_W-1:0] next_hold_q_c1 = phase_c1 ? hold_q_c1 : q_c1;
-
-  wire [STREAK_W-1:0] next_streak_c1;
-  wire next_streak_tseq_c1;
-
-  assign seq_we = valid_c1;
-  assign seq_wdata = {
-    next_hold_i_c1,
-    next_hold_q_c1,
-    next_fill_c1,
-    active_c1 || start_c1,
-    next_pos_c1,
-    next_tseq_c1,
-    next_half_c1,
-    next_streak_c1,
-    next_streak_tseq_c1
-  };
-
-  // write the completed pair
-  assign line_we = pair_c1;
-  assign line_waddr = {ch_c1, sym_c1};
-  assign line_wdata = {tseq_c1, hold_i_c1, hold_q_c1, i_c1, q_c1};
-
-  wire               line_tseq_c1;
-  wire [RB_MF_W-1:0] line_on_i_c1;
-  wire [RB_MF_W-1:0] line_on_q_c1;
-  wire [RB_MF_W-1:0] line_mid_i_c1;
-  wire [RB_MF_W-1:0] line_mid_q_c1;
-
-  assign {line_tseq_c1, line_on_i_c1, line_on_q_c1, line_mid_i_c1, line_mid_q_c1} = line_rdata;
-
-  // count the pairs of one tseq leaving the line
-  wire line_ok_c1 = fill_c1 >= DELAY[FILL_W-1:0];
-  wire streak_same_c1 = (streak_c1 != {STREAK_W{1'b0}}) && (line_tseq_c1 == streak_tseq_c1);
-  assign next_streak_c1 = !pair_c1 ? streak_c1 : !line_ok_c1 ? {STREAK_W{1'b0}} :
-      !streak_same_c1 ? {{(STREAK_W - 1) {1'b0}}, 1'b1} :
-      (streak_c1 == STREAK_CLEAN) ? streak_c1 : streak_c1 + 1'b1;
-  assign next_streak_tseq_c1 = !pair_c1 ? streak_tseq_c1 : line_ok_c1 && line_tseq_c1;
-
-  // Symbols sent before the timing seed took effect carry the old tseq and take
-  // the phase that the detector chose. The moments take a seeded pair only once
-  // its filter window no longer reaches back across the move.
-  wire seeded_c1 = line_tseq_c1 == next_tseq_c1;
-  wire use_mid_c1 = !seeded_c1 && next_half_c1;
-  wire clean_c1 = seeded_c1 && (next_streak_c1 == STREAK_CLEAN);
 
   // clamp the seeded frequency
   wire [RB_FREQ_W-1:0] clamp_c1 = rg_car_loop_i[RB_CAR_CLAMP_LSB+RB_FREQ_W-1] ?
@@ -444,8 +293,8 @@ module rb_car (
     seed_freq_c2 <= {seed_clamped_c1[RB_FREQ_W-1:0], {(ACC_W - RB_FREQ_W) {1'b0}}};
     seeded_c2    <= seeded_c1;
     clean_c2     <= clean_c1;
-    i_c2         <= use_mid_c1 ? line_mid_i_c1 : line_on_i_c1;
-    q_c2         <= use_mid_c1 ? line_mid_q_c1 : line_on_q_c1;
+    i_c2         <= sample_i_c1;
+    q_c2         <= sample_q_c1;
   end
 
   wire [ROT_W-1:0] rot_i_c6;
