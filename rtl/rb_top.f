@@ -32,6 +32,9 @@ rtl/lane/rb_hdr_len.v
 rtl/lane/rb_hdr_quant.v
 rtl/lane/rb_hdr_dpct.v
 rtl/lane/rb_hdr_res.v
+rtl/lane/rb_hdr_ptr.v
+rtl/lane/rb_hdr_post.v
+rtl/lane/rb_hdr_out.v
 rtl/lane/rb_hdr.v
 rtl/lane/rb_sbuf_queue.v
 rtl/lane/rb_sbuf.v
