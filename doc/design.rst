@@ -108,6 +108,16 @@ The matched filter gives a noiseless symbol at the AGC target a magnitude of 1,0
 detector's carrier seed arrives about four symbols after the UW's last symbol at 4 Msym/s, well
 inside the carrier's delay line.
 
+The carrier and header units are each split into modules along their datapath. In ``rb_car``,
+the delay line with its sequence state, the seed start and the sample choice are in
+``rb_car_line``, and the seed mailbox with the initial-values flags is in ``rb_car_mbox``. The
+rotator (``rb_car_rot``), the lock decision (``rb_car_lock``) and the loop update stay in
+``rb_car``. In ``rb_hdr``, the soft-buffer pointers, burst tags and busy flags are in
+``rb_hdr_ptr``. ``rb_hdr_post`` contains the shared header decoder (``rb_hdr_res``), the header
+result and SNR stores, and the re-arm, descriptor and statistics events. ``rb_hdr_out`` registers
+the soft-buffer words, tickets, aborts and burst information at the unit's ports. The burst
+state, header buffer, quantizer and depuncturer stay in ``rb_hdr``.
+
 Disable and enable
 ~~~~~~~~~~~~~~~~~~
 
