@@ -108,14 +108,14 @@ module rb_car (
 
   // seed mailbox
 
-  wire                  mb_post;
-  wire                  first_c1;
-  wire                  seed_c1;
-  wire                  seed_half_c1;
-  wire                  seed_tseq_c1;
-  wire [ RB_FREQ_W-1:0] seed_freq_c1;
+  wire mb_post;
+  wire first_c1;
+  wire seed_c1;
+  wire seed_half_c1;
+  wire seed_tseq_c1;
+  wire [RB_FREQ_W-1:0] seed_freq_c1;
   wire [RB_PHASE_W-1:0] seed_phase_c1;
-  wire [  RB_SYM_W-1:0] line_sym_c0;
+  wire [RB_SYM_W-1:0] line_sym_c0;
 
   rb_car_mbox u_mbox (
       .clk            (clk),

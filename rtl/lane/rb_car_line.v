@@ -47,7 +47,7 @@ module rb_car_line #(
   localparam SEQ_W = 2 * RB_MF_W + FILL_W + 1 + RB_POS_W + 2 + STREAK_W + 1;
 
   // pair of the delayed symbol
-  wire [RB_SYM_W-1:0] line_sym_c0 = ln_sym_i - DELAY[RB_SYM_W-1:0];
+  wire [            RB_SYM_W-1:0] line_sym_c0 = ln_sym_i - DELAY[RB_SYM_W-1:0];
 
   // sequence state and line RAMs
 

@@ -218,12 +218,12 @@ module rb_hdr #(
 
   // context and header buffer RAMs
 
-  wire                ctx_we;
-  wire [   CTX_W-1:0] ctx_wdata;
-  wire [   CTX_W-1:0] ctx_rdata;
-  wire                row_we;
-  wire [   ROW_W-1:0] row_wdata;
-  wire [   ROW_W-1:0] row_rdata;
+  wire             ctx_we;
+  wire [CTX_W-1:0] ctx_wdata;
+  wire [CTX_W-1:0] ctx_rdata;
+  wire             row_we;
+  wire [ROW_W-1:0] row_wdata;
+  wire [ROW_W-1:0] row_rdata;
 
   // burst state, read in h0 and written in h2
   rb_ram_1r1w #(
@@ -308,19 +308,19 @@ module rb_hdr #(
   assign {state_h1, energy_h1, step_h1, bit_h1, phase_h1, word_h1, left_h1, start_lock_h1, lost_h1} =
       first_h1 ? {ST_IDLE, {(CTX_W - STATE_W) {1'b0}}} : ctx_rdata;
 
-  wire                    res_ok_h1;
-  wire [             1:0] res_rate_h1;
-  wire [RB_MSG_IDX_W-1:0] res_count_h1;
-  wire                    res_spare_h1;
-  wire [    RB_TAG_W-1:0] res_tag_h1;
-  wire [      MANT_W-1:0] res_mant_h1;
-  wire [     SHIFT_W-1:0] res_shift_h1;
-  wire [    RB_POS_W-1:0] res_len_h1;
-  wire [    RB_SNR_W-1:0] res_snr_h1;
+  wire                     res_ok_h1;
+  wire [              1:0] res_rate_h1;
+  wire [ RB_MSG_IDX_W-1:0] res_count_h1;
+  wire                     res_spare_h1;
+  wire [     RB_TAG_W-1:0] res_tag_h1;
+  wire [       MANT_W-1:0] res_mant_h1;
+  wire [      SHIFT_W-1:0] res_shift_h1;
+  wire [     RB_POS_W-1:0] res_len_h1;
+  wire [     RB_SNR_W-1:0] res_snr_h1;
 
-  wire [RB_TIME_W-1:0] row_time_h1;
-  wire [RB_FREQ_W-1:0] row_freq_h1;
-  wire [RB_BSEQ_W-1:0] row_bseq_h1;
+  wire [    RB_TIME_W-1:0] row_time_h1;
+  wire [    RB_FREQ_W-1:0] row_freq_h1;
+  wire [    RB_BSEQ_W-1:0] row_bseq_h1;
   wire [KEPT_VALUES_W-1:0] row_values_h1;
 
   assign {row_time_h1, row_freq_h1, row_bseq_h1, row_values_h1} = row_rdata;
@@ -654,11 +654,11 @@ module rb_hdr #(
 
   localparam [0:0] LANE_BIT = LANE;
 
-  assign sp_bd_ch_o     = sp_arm_ch_o;
-  assign sp_ab_ch_o     = sp_wr_ch_o;
-  assign sp_bi_ch_o     = sp_wr_ch_o;
-  assign sp_bi_tag_o    = sp_ab_tag_o;
-  assign sp_st_ch_o     = {LANE_BIT, st_ch};
-  assign sp_st_inc_o    = {{(RB_ST_INC_W - 1) {1'b0}}, 1'b1};
+  assign sp_bd_ch_o  = sp_arm_ch_o;
+  assign sp_ab_ch_o  = sp_wr_ch_o;
+  assign sp_bi_ch_o  = sp_wr_ch_o;
+  assign sp_bi_tag_o = sp_ab_tag_o;
+  assign sp_st_ch_o  = {LANE_BIT, st_ch};
+  assign sp_st_inc_o = {{(RB_ST_INC_W - 1) {1'b0}}, 1'b1};
 
 endmodule

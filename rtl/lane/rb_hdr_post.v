@@ -64,8 +64,6 @@ module rb_hdr_post (
   localparam RESULT_LATENCY = 19;
   localparam EVENT_STAGE = RESULT_LATENCY + 1;
 
-  integer k;
-
   // header decoder, SNR and payload length, shared by the lane
   wire                    res_valid;
   wire                    res_record;
@@ -109,7 +107,7 @@ module rb_hdr_post (
   );
 
   // result stage
-  wire [  RB_LCH_W-1:0] result_ch = res_tag[ITEM_TAG_W-1:RB_EPOCH_W];
+  wire [RB_LCH_W-1:0] result_ch = res_tag[ITEM_TAG_W-1:RB_EPOCH_W];
   wire [RB_EPOCH_W-1:0] result_epoch = res_tag[RB_EPOCH_W-1:0];
 
   // Commit a result only if its channel has not been started again since the launch. The epoch
@@ -124,13 +122,13 @@ module rb_hdr_post (
 
   // result and SNR RAMs
 
-  reg                 res_we;
-  reg  [RB_LCH_W-1:0] res_waddr;
-  reg  [   RES_W-1:0] res_wdata;
-  wire [   RES_W-1:0] res_rdata;
-  reg                 snr_we;
-  reg  [RB_LCH_W-1:0] snr_waddr;
-  reg  [RB_SNR_W-1:0] snr_wdata;
+  reg res_we;
+  reg [RB_LCH_W-1:0] res_waddr;
+  reg [RES_W-1:0] res_wdata;
+  wire [RES_W-1:0] res_rdata;
+  reg snr_we;
+  reg [RB_LCH_W-1:0] snr_waddr;
+  reg [RB_SNR_W-1:0] snr_wdata;
 
   // The result is written at most EVENT_STAGE + 1 clocks after the last header
   // symbol, before the first payload symbol can read it.
@@ -178,14 +176,7 @@ module rb_hdr_post (
   always @(posedge clk) begin
     res_waddr <= result_ch;
     res_wdata <= {
-      result_ok,
-      result_rate,
-      result_count,
-      result_spare,
-      ps_tag_i,
-      snr_mant,
-      snr_shift,
-      payload_len
+      result_ok, result_rate, result_count, result_spare, ps_tag_i, snr_mant, snr_shift, payload_len
     };
   end
 
@@ -212,6 +203,7 @@ module rb_hdr_post (
   reg [EVENT_W-1:0] event_pipe[3:EVENT_STAGE];
   reg [EVENT_STAGE:3] event_valid_pipe;
   integer e;
+  integer k;
 
   // Drop an event whose channel is disabled in any clock on the way, because after four
   // disables the two-bit epoch alone would pass it.
