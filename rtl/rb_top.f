@@ -20,6 +20,8 @@ rtl/lane/rb_det_ctl.v
 rtl/lane/rb_det.v
 rtl/lane/rb_car_rot.v
 rtl/lane/rb_car_lock.v
+rtl/lane/rb_car_mbox.v
+rtl/lane/rb_car_line.v
 rtl/lane/rb_car.v
 rtl/lane/rb_hdr_bfly.v
 rtl/lane/rb_hdr_fht.v
@@ -30,6 +32,9 @@ rtl/lane/rb_hdr_len.v
 rtl/lane/rb_hdr_quant.v
 rtl/lane/rb_hdr_dpct.v
 rtl/lane/rb_hdr_res.v
+rtl/lane/rb_hdr_ptr.v
+rtl/lane/rb_hdr_post.v
+rtl/lane/rb_hdr_out.v
 rtl/lane/rb_hdr.v
 rtl/lane/rb_sbuf_queue.v
 rtl/lane/rb_sbuf.v
