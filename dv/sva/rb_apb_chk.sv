@@ -15,6 +15,13 @@ module rb_apb_chk #(
     input logic        irq
 );
 
+  bit after_first_edge;
+
+  // Skip the reset checks at the first clock edge. A reset net that starts low from the random
+  // initial state sees no falling edge, so the flops behind it take their reset value only at that
+  // edge; in silicon the low level alone holds them.
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   int unsigned since_release;
 
   // count clocks since the reset was released
@@ -56,7 +63,7 @@ module rb_apb_chk #(
 
   // no completion in reset or during the statistics sweep
   property p_reset;
-    @(posedge clk) !rst_n |-> !pready;
+    @(posedge clk) after_first_edge && !rst_n |-> !pready;
   endproperty
 
   property p_release;
@@ -67,7 +74,7 @@ module rb_apb_chk #(
 
   // interrupt low in reset
   property p_irq_reset;
-    @(posedge clk) !rst_n |-> !irq;
+    @(posedge clk) after_first_edge && !rst_n |-> !irq;
   endproperty
 
   property p_irq_known;

@@ -24,6 +24,13 @@ module rb_axi_wr_chk #(
     input logic         bready
 );
 
+  bit after_first_edge;
+
+  // Skip the reset checks at the first clock edge. A reset net that starts low from the random
+  // initial state sees no falling edge, so the flops behind it take their reset value only at that
+  // edge; in silicon the low level alone holds them.
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [2:0] Size16 = 3'd4;
   localparam int ReleaseClocks = 3;
@@ -107,7 +114,7 @@ module rb_axi_wr_chk #(
 
   // idle in reset and in the two clocks of its release
   property p_reset;
-    @(posedge clk) !rst_n |-> !awvalid && !wvalid && !bready;
+    @(posedge clk) after_first_edge && !rst_n |-> !awvalid && !wvalid && !bready;
   endproperty
 
   property p_release;

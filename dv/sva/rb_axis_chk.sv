@@ -8,6 +8,13 @@ module rb_axis_chk (
     input logic [ 7:0] tuser
 );
 
+  bit after_first_edge;
+
+  // Skip the reset checks at the first clock edge. A reset net that starts low from the random
+  // initial state sees no falling edge, so the flops behind it take their reset value only at that
+  // edge; in silicon the low level alone holds them.
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   // source holds a sample until it is accepted
   property p_held;
     @(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid;
@@ -23,7 +30,7 @@ module rb_axis_chk (
 
   // no sample is accepted in reset or in the two clocks of its release
   property p_reset;
-    @(posedge clk) !rst_n |-> !tready;
+    @(posedge clk) after_first_edge && !rst_n |-> !tready;
   endproperty
 
   property p_release;

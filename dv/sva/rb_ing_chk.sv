@@ -26,13 +26,20 @@ module rb_ing_chk #(
     input logic [         4:0] gain_waddr
 );
 
+  bit after_first_edge;
+
+  // Skip the reset checks at the first clock edge. A reset net that starts low from the random
+  // initial state sees no falling edge, so the flops behind it take their reset value only at that
+  // edge; in silicon the low level alone holds them.
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   wire accept = tvalid && tready;
   wire in_lane = tuser[5] == lane_bit;
   wire must_wait = tvalid && in_lane && enable[tuser[4:0]] && busy[tuser[4:0]];
 
   // no sample is accepted in reset
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !tready)
+  assert property (@(posedge clk) after_first_edge && !rst_n |-> !tready)
   else $error("ing: tready high in reset");
 
   // tready is low only for a presented sample that has to wait for its channel
