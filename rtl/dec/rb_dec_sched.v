@@ -8,7 +8,9 @@ module rb_dec_sched #(
     parameter PTR_W      = 11,
     parameter FILL_DEPTH = 256,
     parameter END_DEPTH  = 128,
-    parameter PEND_W     = 9
+    parameter PEND_W     = 9,
+    // accepted clocks after which a queue head goes before markers, longer than a marker waits
+    parameter AGE        = NCH + 5
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -57,6 +59,7 @@ module rb_dec_sched #(
   localparam FILL_W = $clog2(FILL_DEPTH);
   localparam END_W = $clog2(END_DEPTH);
   localparam A_W = CNT_W + 1;
+  localparam AGE_W = $clog2(AGE + 1);
 
   // ticket queue inputs
   wire    [          1:0] tk_en;
@@ -87,12 +90,30 @@ module rb_dec_sched #(
   reg     [      NCH-1:0] enable_q;
   wire    [      NCH-1:0] credit;
   wire    [      NCH-1:0] blocked;
+  wire    [      NCH-1:0] spare;
   wire    [      NCH-1:0] bd_lost;
 
   // issue decision
+  wire                    accepted;
+  reg     [    AGE_W-1:0] fill_age_q;
+  reg     [    AGE_W-1:0] end_age_q;
+  wire                    fill_aged;
+  wire                    end_aged;
+  wire                    fill_first;
+  wire                    end_first;
+  wire                    fill_hold;
+  wire                    end_hold;
+  wire                    jump;
+  wire    [     CH_W-1:0] jump_ch;
   wire    [      NCH-1:0] marker_req;
-  reg     [     CH_W-1:0] marker_ch;
+  reg     [      NCH-1:0] rr_mask_q;
+  wire    [      NCH-1:0] rr_req;
+  reg     [     CH_W-1:0] rr_low;
+  reg     [     CH_W-1:0] rr_next;
+  wire    [     CH_W-1:0] rr_ch;
+  wire    [     CH_W-1:0] marker_ch;
   wire                    marker_any;
+  wire                    marker_ok;
   wire                    do_marker;
   wire                    end_go;
   wire                    fill_go;
@@ -155,8 +176,7 @@ module rb_dec_sched #(
   assign tk_acc[1] = end_take1 || fill_take1;
   assign sc_tk_lost_o = (tk_en[0] && !tk_acc[0]) || (tk_en[1] && !tk_acc[1]);
 
-  // The issue decision reads the enables a clock late, so that they reach it from a register. A
-  // ticket at the head waits in that clock rather than being taken for stale.
+  // The issue decision reads the enables a clock late, so that they reach it from a register.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_q <= {NCH{1'b0}};
@@ -165,26 +185,79 @@ module rb_dec_sched #(
     end
   end
 
-  // pick the lowest channel with a marker due
-  assign marker_req = d0_valid & d0_abort;
-  assign marker_any = |marker_req;
-  always @(*) begin
-    marker_ch = {CH_W{1'b0}};
-    for (i = NCH - 1; i >= 0; i = i - 1) begin
-      if (marker_req[i]) begin
-        marker_ch = i[CH_W-1:0];
+  // Each queue counts the accepted clocks that its head has waited. A head that has waited AGE
+  // goes before markers and the other queue, fill head first, so that no stream of burst-end
+  // tickets or markers can hold it off. A blocked aged head calls its own channel's marker.
+  assign accepted = sc_chunk_ready_i && sc_marker_ready_i;
+  assign fill_aged = !fill_empty && (fill_age_q == AGE[AGE_W-1:0]);
+  assign end_aged = !end_empty && (end_age_q == AGE[AGE_W-1:0]);
+  assign fill_first = fill_aged && !blocked[fill_head];
+  assign fill_hold = fill_aged && blocked[fill_head];
+  assign end_first = !fill_aged && end_aged && !blocked[end_head];
+  assign end_hold = !fill_aged && end_aged && blocked[end_head];
+  assign jump = fill_hold || end_hold;
+  assign jump_ch = fill_hold ? fill_head : end_head;
+
+  // age the queue heads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_age_q <= {AGE_W{1'b0}};
+      end_age_q  <= {AGE_W{1'b0}};
+    end else begin
+      if (fill_go || fill_empty) begin
+        fill_age_q <= {AGE_W{1'b0}};
+      end else if (accepted && !fill_aged) begin
+        fill_age_q <= fill_age_q + 1'b1;
+      end
+      if (end_go || end_empty) begin
+        end_age_q <= {AGE_W{1'b0}};
+      end else if (accepted && !end_aged) begin
+        end_age_q <= end_age_q + 1'b1;
       end
     end
   end
 
-  // Markers go first, then the burst-end queue, then the fill queue. A head ticket whose channel
-  // has no ready chunk is discarded: it belongs to an aborted burst, or a burst-end ticket of the
-  // channel overtook it and took its chunk.
-  assign do_marker = marker_any && sc_marker_ready_i;
-  assign end_go = !do_marker && !end_empty && !blocked[end_head] &&
-                  (!credit[end_head] || sc_chunk_ready_i);
-  assign fill_go = !do_marker && end_empty && !fill_empty && !blocked[fill_head] &&
-                   (!credit[fill_head] || sc_chunk_ready_i);
+  // pick markers round robin, from the channel after the last one picked
+  assign marker_req = d0_valid & d0_abort;
+  assign marker_any = |marker_req;
+  assign rr_req = marker_req & rr_mask_q;
+  always @(*) begin
+    rr_low  = {CH_W{1'b0}};
+    rr_next = {CH_W{1'b0}};
+    for (i = NCH - 1; i >= 0; i = i - 1) begin
+      if (marker_req[i]) begin
+        rr_low = i[CH_W-1:0];
+      end
+      if (rr_req[i]) begin
+        rr_next = i[CH_W-1:0];
+      end
+    end
+  end
+  assign rr_ch = (|rr_req) ? rr_next : rr_low;
+  assign marker_ch = jump ? jump_ch : rr_ch;
+  assign marker_ok = jump ? marker_req[jump_ch] : marker_any;
+
+  // A marker picked round robin moves the pointer. One that an aged head calls leaves it, so
+  // every other channel waits for at most one pass of the pointer.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_mask_q <= {NCH{1'b1}};
+    end else if (do_marker && !jump) begin
+      for (i = 0; i < NCH; i = i + 1) begin
+        rr_mask_q[i] <= (i > rr_ch);
+      end
+    end
+  end
+
+  // Aged heads go first, then markers, then the burst-end queue, then the fill queue. A head
+  // ticket whose channel has no ready chunk is discarded: it belongs to an aborted burst, or a
+  // burst-end ticket of the channel overtook it and took its chunk.
+  assign do_marker = marker_ok && sc_marker_ready_i && !fill_first && !end_first;
+  assign end_go = !fill_aged && !end_empty && !blocked[end_head] &&
+                  (!credit[end_head] || sc_chunk_ready_i) && (end_aged || !do_marker);
+  assign fill_go = !fill_empty && !blocked[fill_head] &&
+                   (!credit[fill_head] || sc_chunk_ready_i) &&
+                   (fill_aged || (end_empty && !do_marker));
   assign pop_ch = end_go ? end_head : fill_head;
   assign pop_credit = credit[pop_ch];
   assign issue_chunk = (end_go || fill_go) && pop_credit;
@@ -351,9 +424,14 @@ module rb_dec_sched #(
         end
       end
 
-      // a chunk is ready when the oldest live burst has a ticket not yet used
+      // A chunk is ready when the oldest live burst has a ticket not yet used. Behind an aborted
+      // oldest burst a head ticket waits for the marker only while the live younger burst may
+      // need it, that is while the channel has no more tickets waiting than that burst has
+      // received. A spare ticket is discarded at once.
       assign credit[c] = valid_q[0] && !abort_q[0] && (arrived_q[0] > {1'b0, k_q});
-      assign blocked[c] = valid_q[0] && (abort_q[0] || !enable_q[c]);
+      assign spare[c] = !valid_q[1] || abort_q[1] ||
+                        (pend_q > {{(PEND_W - A_W) {1'b0}}, arrived_q[1]});
+      assign blocked[c] = valid_q[0] && (abort_q[0] || !enable_q[c]) && !spare[c];
 
       assign d0_valid[c] = valid_q[0];
       assign d0_abort[c] = abort_q[0];
