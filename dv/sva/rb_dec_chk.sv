@@ -7,7 +7,9 @@ module rb_dec_chk #(
     parameter int PEND_W = 9,
     parameter int ITEMS = 8,
     // tickets a channel can have waiting, one per 256 steps of its soft buffer
-    parameter int QCAP = 4
+    parameter int QCAP = 4,
+    // accepted clocks after which a queue head goes first, as in the scheduler
+    parameter int AGE = NCH + 5
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -103,10 +105,12 @@ module rb_dec_chk #(
 
   localparam int A_W = CNT_W + 1;
 
-  // Accepted clocks that a ready chunk or a due marker can wait, before any other channel posts a
-  // descriptor. Each descriptor posted meanwhile adds two for a chunk and one for a marker.
-  localparam int CHUNK_BOUND = (NCH - 1) * (QCAP + 3);
-  localparam int MARKER_BOUND = 2 * (NCH - 1);
+  // Accepted clocks that a ready chunk or a due marker can wait without being issued. A fill
+  // head leaves within AGE + 2 accepted clocks and a burst-end head within AGE + 5, and at most
+  // QCAP tickets of each other channel are ahead. A marker waits for one pass of the round robin,
+  // two turns of the fill queue and three of the burst-end queue.
+  localparam int CHUNK_BOUND = ((NCH - 1) * QCAP + 1) * (AGE + 5) - 1;
+  localparam int MARKER_BOUND = NCH + 4;
 
   // reference: bursts the scheduler holds per channel, oldest first
   logic             ref_valid  [NCH] [2];
@@ -120,13 +124,12 @@ module rb_dec_chk #(
   logic [PTR_W-1:0] ref_resume [NCH] [2];
   int               ref_queued [NCH];
   int               ref_wait   [NCH];
-  int               ref_limit  [NCH];
-  int               ref_base   [NCH];
   logic             ref_active [NCH];
   logic             ref_kind   [NCH];
+  int               fill_age;
+  int               end_age;
 
   int               longest    [2];
-  int               longest_limit[2];
 
   // reference ticket queues, lane 0 first within a clock
   int               end_q      [$];
@@ -148,6 +151,8 @@ module rb_dec_chk #(
   logic [  NCH-1:0] wait_ok;
   logic             pop_known;
   int               pop_model;
+  logic             fill_aged;
+  logic             fill_spare;
 
   always_comb begin
     d0_valid   = ref_valid[sc_ch][0];
@@ -170,18 +175,21 @@ module rb_dec_chk #(
       pend_match[c] = (int'(sc_pend[c*PEND_W+:PEND_W]) == ref_queued[c]);
       busy_match[c] = sc_busy[c] == (ref_valid[c][0] || ref_valid[c][1] || (ref_queued[c] != 0));
       credit_ok[c]  = credits <= ref_queued[c];
-      wait_ok[c]    = ref_wait[c] <= ref_limit[c] &&
-          ref_base[c] <= (ref_kind[c] ? MARKER_BOUND : CHUNK_BOUND);
+      wait_ok[c]    = ref_wait[c] <= (ref_kind[c] ? MARKER_BOUND : CHUNK_BOUND);
     end
-    pop_model = end_q.size() != 0 ? end_q[0] : fill_q.size() != 0 ? fill_q[0] : -1;
-  end
 
-  // tickets ahead of a channel's first ticket, burst-end queue first
-  function automatic int tickets_ahead(int c);
-    foreach (end_q[i]) if (end_q[i] == c) return i;
-    foreach (fill_q[i]) if (fill_q[i] == c) return end_q.size() + i;
-    return end_q.size() + fill_q.size();
-  endfunction
+    // an aged fill head leaves first unless it waits for its channel's marker
+    fill_aged  = 1'b0;
+    fill_spare = 1'b0;
+    if (fill_q.size() != 0 && fill_age == AGE) begin
+      int h;
+      h = fill_q[0];
+      fill_spare = !ref_valid[h][1] || ref_abort[h][1] || ref_queued[h] > int'(ref_arrived[h][1]);
+      fill_aged = !(ref_valid[h][0] && ref_abort[h][0] && !fill_spare);
+    end
+    pop_model = (fill_aged || end_q.size() == 0) ?
+        (fill_q.size() != 0 ? fill_q[0] : -1) : end_q[0];
+  end
 
   // advance the reference with the lane events and the issue port
   always @(posedge clk or negedge rst_n) begin
@@ -190,44 +198,19 @@ module rb_dec_chk #(
         for (int j = 0; j < 2; j++) ref_valid[c][j] <= 1'b0;
         ref_queued[c] <= 0;
         ref_wait[c]   <= 0;
-        ref_limit[c]  <= 0;
-        ref_base[c]   <= 0;
         ref_active[c] <= 1'b0;
         ref_kind[c]   <= 1'b0;
       end
       end_q.delete();
       fill_q.delete();
-      longest       <= '{0, 0};
-      longest_limit <= '{0, 0};
+      fill_age <= 0;
+      end_age  <= 0;
+      longest  <= '{0, 0};
     end else begin
-      int best       [2];
-      int best_limit [2];
-      int held     [NCH];
-      int open     [NCH];
-      int posted   [NCH];
-      int held_all;
-      int open_all;
-      int posted_all;
-
-      // descriptors and open bursts per channel, and descriptors posted in this clock
-      best       = longest;
-      best_limit = longest_limit;
-      held_all   = 0;
-      open_all   = 0;
-      posted_all = 0;
-      for (int c = 0; c < NCH; c++) begin
-        held[c]   = 0;
-        open[c]   = 0;
-        posted[c] = int'(bd_valid[c/32] && bd_ch[(c/32)*5+:5] == 5'(c % 32) && enable[c]);
-        for (int j = 0; j < 2; j++) begin
-          held[c] += int'(ref_valid[c][j]);
-          open[c] += int'(ref_valid[c][j] && !ref_abort[c][j] &&
-                          ref_arrived[c][j] <= {1'b0, ref_count[c][j]});
-        end
-        held_all   += held[c];
-        open_all   += open[c];
-        posted_all += posted[c];
-      end
+      int  best[2];
+      logic fill_pop;
+      logic end_pop;
+      best = longest;
 
       for (int c = 0; c < NCH; c++) begin
         logic             v       [2];
@@ -327,59 +310,37 @@ module rb_dec_chk #(
         ref_queued[c] <= ref_queued[c] + int'(tk_valid[l] && tk_ch[l*5+:5] == lch && enable[c]) -
                          int'(sc_tk_pop && sc_tk_pop_ch == 6'(c));
 
-        // Count accepted clocks while the channel waits, against the work ahead of it when the
-        // wait began. A marker's wait starts afresh at the abort that turns a chunk's into it.
+        // Count accepted clocks while the channel waits. A marker's wait starts afresh at the
+        // abort that turns a chunk's into it.
         if (!due || (sc_issue && sc_ch == 6'(c))) begin
           ref_active[c] <= 1'b0;
           ref_wait[c]   <= 0;
         end else begin
-          logic fresh;
           logic kind;
-          int   base;
-          int   limit;
           int   waited;
-          int   lower_held;
-          int   lower_posted;
           kind = ref_abort[c][0];
-          fresh = !ref_active[c] || (kind && !ref_kind[c]);
-          lower_held = 0;
-          lower_posted = 0;
-          for (int x = 0; x < c; x++) begin
-            lower_held += held[x];
-            lower_posted += posted[x];
-          end
-          if (fresh) begin
-            base = kind ? lower_held :
-                tickets_ahead(c) + held_all - held[c] + open_all - open[c];
-            limit = base;
-            waited = 0;
-          end else begin
-            base = ref_base[c];
-            limit = ref_limit[c];
-            waited = ref_wait[c];
-          end
-          limit += kind ? lower_posted : 2 * (posted_all - posted[c]);
+          waited = (!ref_active[c] || (kind && !ref_kind[c])) ? 0 : ref_wait[c];
           ref_active[c] <= 1'b1;
           ref_kind[c]   <= kind;
-          ref_base[c]   <= base;
-          ref_limit[c]  <= limit;
           ref_wait[c]   <= waited + int'(sc_chunk_ready && sc_marker_ready);
-          if (waited > best[kind]) begin
-            best[kind]       = waited;
-            best_limit[kind] = limit;
-          end
+          if (waited > best[kind]) best[kind] = waited;
         end
       end
 
-      longest       <= best;
-      longest_limit <= best_limit;
+      longest <= best;
 
-      // Tickets leave from the burst-end queue first and enter at the tail. The pop takes the
-      // head of the clock's start, so it goes before this clock's pushes.
-      if (sc_tk_pop) begin
-        if (end_q.size() != 0) void'(end_q.pop_front());
-        else if (fill_q.size() != 0) void'(fill_q.pop_front());
-      end
+      // Tickets leave from the queue of the model's choice and enter at the tail. The pop takes
+      // the head of the clock's start, so it goes before this clock's pushes.
+      fill_pop = sc_tk_pop && (fill_aged || end_q.size() == 0) && fill_q.size() != 0;
+      end_pop  = sc_tk_pop && !fill_pop && end_q.size() != 0;
+      if (end_pop) void'(end_q.pop_front());
+      if (fill_pop) void'(fill_q.pop_front());
+
+      // age each queue head by the accepted clocks it waits
+      if (fill_pop || fill_q.size() == 0) fill_age <= 0;
+      else if (sc_chunk_ready && sc_marker_ready && fill_age < AGE) fill_age <= fill_age + 1;
+      if (end_pop || end_q.size() == 0) end_age <= 0;
+      else if (sc_chunk_ready && sc_marker_ready && end_age < AGE) end_age <= end_age + 1;
       for (int l = 0; l < 2; l++) begin
         int g;
         g = l * 32 + int'(tk_ch[l*5+:5]);
@@ -394,7 +355,7 @@ module rb_dec_chk #(
   // report the longest waits at the end of the run
   final begin
     $display("dec_chk: longest wait %0d accepted clocks for a chunk (bound %0d), %0d for a marker (bound %0d)",
-             longest[0], longest_limit[0], longest[1], longest_limit[1]);
+             longest[0], CHUNK_BOUND, longest[1], MARKER_BOUND);
   end
 
   // scheduler: a chunk leaves once, in order, only when ready, never after an abort
