@@ -345,7 +345,7 @@ FORMAL_JOBS ?= 4
 # Each proof runs as one sby task, FORMAL_JOBS at a time. Only a PASS counts: a failed,
 # undecided or crashed task, or one past FORMAL_TIMEOUT, fails the target. The task's mode and
 # any bounded depth are printed with its result and time.
-FORMAL_TASKS ?= rb_dec_sched:prove rb_dec_sched:link rb_dec_sched:bound rb_dec_sched:cover \
+FORMAL_TASKS ?= rb_dec_sched:prove rb_dec_sched:bound rb_dec_sched:cover \
 	rb_dec_sched:reach rb_rec:prove rb_rec:cover
 FORMAL_NAMES := $(subst :,-,$(FORMAL_TASKS))
 

@@ -2,7 +2,9 @@
 module rb_dec_sched_fv #(
     parameter DEPTH = 16,
     // tickets a lane leaves waiting per channel, standing for the soft-buffer capacity
-    parameter QCAP  = 4
+    parameter QCAP  = 4,
+    // accepted clocks after which a queue head goes first
+    parameter AGE   = 9
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -22,7 +24,9 @@ module rb_dec_sched_fv #(
     input wire [3:0] ab_tag,
     input wire [1:0] ab_resume,
     input wire       chunk_ready,
-    input wire       marker_ready
+    input wire       marker_ready,
+    // the channel whose wait the bound task follows
+    input wire [1:0] watch
 );
 
   localparam NCH = 4;
@@ -60,7 +64,8 @@ module rb_dec_sched_fv #(
       .PTR_W     (PTR_W),
       .FILL_DEPTH(DEPTH),
       .END_DEPTH (DEPTH),
-      .PEND_W    (PEND_W)
+      .PEND_W    (PEND_W),
+      .AGE       (AGE)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -283,9 +288,6 @@ module rb_dec_sched_fv #(
       if ((work != 0) && chunk_ready && marker_ready) begin
         assert (sc_tk_pop || is_marker);
       end
-      if (markers_due != 0 && marker_ready) begin
-        assert (is_marker);
-      end
 
       // nothing is lost, and the counts and the busy status agree
       assert (!sc_tk_lost && !sc_bd_lost);
@@ -406,24 +408,53 @@ module rb_dec_sched_fv #(
     end
   end
 
-  // Reference queues: tickets of both lanes in arrival order, lane 0 first in one clock, and
-  // every pop from the burst-end queue while it holds a ticket.
+  // Reference queues: tickets of both lanes in arrival order, lane 0 first in one clock. Each
+  // head counts the accepted clocks it has waited. A pop takes the fill head when it has waited
+  // AGE and is not held by its channel's marker, or when the burst-end queue is empty, and the
+  // burst-end head otherwise. An aged head that is not held goes before every marker.
   reg  [CH_W-1:0] ref_end_q                               [0:DEPTH-1];
   reg  [CH_W-1:0] ref_fill_q                              [0:DEPTH-1];
   reg  [   Q_W:0] ref_end_count;
   reg  [   Q_W:0] ref_fill_count;
   reg  [ Q_W-1:0] ref_end_rd;
   reg  [ Q_W-1:0] ref_fill_rd;
+  reg  [     3:0] ref_fill_age;
+  reg  [     3:0] ref_end_age;
   wire [CH_W-1:0] ref_end_head = ref_end_q[ref_end_rd];
   wire [CH_W-1:0] ref_fill_head = ref_fill_q[ref_fill_rd];
+  wire            accepted = chunk_ready && marker_ready;
+
+  // a head is held while its channel's live younger burst may still need its ticket
+  function automatic held(input [CH_W-1:0] ch);
+    held = ref_valid_q[ch][0] && ref_abort_q[ch][0] && ref_valid_q[ch][1] &&
+           !ref_abort_q[ch][1] && ({1'b0, ref_queued_q[ch]} <= {3'b000, ref_arrived_q[ch][1]});
+  endfunction
+  wire ref_fill_aged = (ref_fill_count != 0) && (ref_fill_age == AGE);
+  wire ref_end_aged = (ref_end_count != 0) && (ref_end_age == AGE);
+  wire ref_fill_first = ref_fill_aged && !held(ref_fill_head);
+  wire ref_end_first = !ref_fill_aged && ref_end_aged && !held(ref_end_head);
+  wire ref_from_fill = ref_fill_aged || (ref_end_count == 0);
+
   always @(posedge clk) begin
     if (!init_q && sc_tk_pop) begin
-      assert ((ref_end_count != 0) ? (sc_tk_pop_ch == ref_end_head) :
-              (sc_tk_pop_ch == ref_fill_head));
+      assert (ref_from_fill ? (sc_tk_pop_ch == ref_fill_head) : (sc_tk_pop_ch == ref_end_head));
+    end
+    if (!init_q && ref_fill_first && chunk_ready) begin
+      assert (sc_tk_pop && (sc_tk_pop_ch == ref_fill_head));
+    end
+    if (!init_q && ref_end_first && chunk_ready) begin
+      assert (sc_tk_pop && (sc_tk_pop_ch == ref_end_head));
+    end
+    if (!init_q && (markers_due != 0) && marker_ready && !ref_fill_first && !ref_end_first) begin
+      assert (is_marker);
     end
     if (!init_q) begin
       assert (sc_end_count == ref_end_count && sc_fill_count == ref_fill_count);
       assert (u_dut.u_end_q.rd_ptr_q == ref_end_rd && u_dut.u_fill_q.rd_ptr_q == ref_fill_rd);
+      assert (u_dut.fill_age_q == ref_fill_age && u_dut.end_age_q == ref_end_age);
+      assert (ref_fill_age <= AGE && ref_end_age <= AGE);
+      assert ((ref_fill_count != 0) || (ref_fill_age == 0));
+      assert ((ref_end_count != 0) || (ref_end_age == 0));
       for (q = 0; q < DEPTH; q = q + 1) begin
         if (((q - ref_end_rd) % DEPTH) < ref_end_count) begin
           assert (u_dut.u_end_q.mem_q[q] == ref_end_q[q]);
@@ -440,6 +471,8 @@ module rb_dec_sched_fv #(
       ref_fill_count <= {(Q_W + 1) {1'b0}};
       ref_end_rd     <= {Q_W{1'b0}};
       ref_fill_rd    <= {Q_W{1'b0}};
+      ref_fill_age   <= 4'd0;
+      ref_end_age    <= 4'd0;
     end else begin : queues
       reg [Q_W:0] end_n;
       reg [Q_W:0] fill_n;
@@ -456,7 +489,7 @@ module rb_dec_sched_fv #(
           end
         end
       end
-      if (sc_tk_pop && (ref_end_count != 0)) begin
+      if (sc_tk_pop && !ref_from_fill) begin
         end_n = end_n - 1'b1;
         ref_end_rd <= ref_end_rd + 1'b1;
       end else if (sc_tk_pop) begin
@@ -465,6 +498,16 @@ module rb_dec_sched_fv #(
       end
       ref_end_count  <= end_n;
       ref_fill_count <= fill_n;
+      if ((sc_tk_pop && ref_from_fill) || (ref_fill_count == 0)) begin
+        ref_fill_age <= 4'd0;
+      end else if (accepted && !ref_fill_aged) begin
+        ref_fill_age <= ref_fill_age + 1'b1;
+      end
+      if ((sc_tk_pop && !ref_from_fill) || (ref_end_count == 0)) begin
+        ref_end_age <= 4'd0;
+      end else if (accepted && !ref_end_aged) begin
+        ref_end_age <= ref_end_age + 1'b1;
+      end
     end
   end
 
@@ -594,31 +637,80 @@ module rb_dec_sched_fv #(
     end
   end
 
-`ifdef LINK
-  // the properties of the issue port that the wait bound rests on
-  wire [NCH-1:0] due_vec;
-  wire [NCH-1:0] marker_vec;
-  genvar gd;
-  generate
-    for (gd = 0; gd < NCH; gd = gd + 1) begin : g_due
-      assign due_vec[gd]    = chunk_due[gd];
-      assign marker_vec[gd] = ref_valid_q[gd][0] && ref_abort_q[gd][0];
+`ifdef BOUND
+  // the watched channel's first ticket in each queue, and the tickets ahead of it
+  reg            fill_has;
+  reg            end_has;
+  reg  [Q_W:0]   fill_ahead;
+  reg  [Q_W:0]   end_ahead;
+  reg  [NCH-1:0] due_vec;
+  reg  [NCH-1:0] marker_vec;
+  always @(*) begin
+    fill_has   = 1'b0;
+    end_has    = 1'b0;
+    fill_ahead = {(Q_W + 1) {1'b0}};
+    end_ahead  = {(Q_W + 1) {1'b0}};
+    for (q = 0; q < DEPTH; q = q + 1) begin
+      if ((q < ref_fill_count) && !fill_has) begin
+        if (ref_fill_q[(ref_fill_rd+q)%DEPTH] == watch) begin
+          fill_has = 1'b1;
+        end else begin
+          fill_ahead = fill_ahead + 1'b1;
+        end
+      end
+      if ((q < ref_end_count) && !end_has) begin
+        if (ref_end_q[(ref_end_rd+q)%DEPTH] == watch) begin
+          end_has = 1'b1;
+        end else begin
+          end_ahead = end_ahead + 1'b1;
+        end
+      end
     end
-  endgenerate
+    for (c = 0; c < NCH; c = c + 1) begin
+      due_vec[c]    = chunk_due[c];
+      marker_vec[c] = ref_valid_q[c][0] && ref_abort_q[c][0];
+    end
+  end
 
-  rb_dec_sched_link #(
-      .NCH (NCH),
-      .CH_W(CH_W)
-  ) u_link (
+  // a head whose channel holds an aborted oldest burst and a live younger one
+  wire fill_stuck = ref_valid_q[ref_fill_head][0] && ref_abort_q[ref_fill_head][0] &&
+                    ref_valid_q[ref_fill_head][1] && !ref_abort_q[ref_fill_head][1];
+  wire end_spare = !ref_valid_q[ref_end_head][1] || ref_abort_q[ref_end_head][1] ||
+                   ({1'b0, ref_queued_q[ref_end_head]} > {3'b000, ref_arrived_q[ref_end_head][1]});
+
+  rb_dec_sched_wait #(
+      .NCH  (NCH),
+      .CH_W (CH_W),
+      .Q_W  (Q_W),
+      .QCAP (QCAP),
+      .AGE  (AGE)
+  ) u_wait (
       .clk         (clk),
       .init        (init_q),
+      .watch       (watch),
+      .accepted    (accepted),
       .chunk_due   (due_vec),
       .marker_due  (marker_vec),
-      .pop         (sc_tk_pop),
-      .pop_ch      (sc_tk_pop_ch),
       .issue_chunk (is_chunk),
       .issue_marker(is_marker),
-      .issue_ch    (sc_ch)
+      .issue_ch    (sc_ch),
+      .pop         (sc_tk_pop),
+      .pop_ch      (sc_tk_pop_ch),
+      .fill_count  (ref_fill_count),
+      .end_count   (ref_end_count),
+      .fill_pop    (u_dut.fill_go),
+      .end_pop     (u_dut.end_go),
+      .fill_age    (ref_fill_age),
+      .end_age     (ref_end_age),
+      .fill_held   (u_dut.fill_hold),
+      .end_held    (u_dut.end_hold),
+      .fill_stuck  (fill_stuck),
+      .end_spare   (end_spare),
+      .fill_has    (fill_has),
+      .fill_ahead  (fill_ahead),
+      .end_has     (end_has),
+      .end_ahead   (end_ahead),
+      .rr_mask     (u_dut.rr_mask_q)
   );
 `endif
 

@@ -171,7 +171,10 @@ module rb_mut_sched_eq (
       u_gold.u_fill_q.wr_ptr_q == u_gate.u_fill_q.wr_ptr_q &&
       u_gold.u_fill_q.rd_ptr_q == u_gate.u_fill_q.rd_ptr_q &&
       u_gold.u_fill_q.count_q == u_gate.u_fill_q.count_q &&
-      u_gold.enable_q == u_gate.enable_q;
+      u_gold.enable_q == u_gate.enable_q &&
+      u_gold.fill_age_q == u_gate.fill_age_q &&
+      u_gold.end_age_q == u_gate.end_age_q &&
+      u_gold.rr_mask_q == u_gate.rr_mask_q;
 
   // Every descriptor field agrees, except the abort flag of an empty first entry.
   wire [NCH-1:0] channel_equal;
