@@ -1003,31 +1003,55 @@ from −7 to +7, positive for a 0 bit, with 0 as an erasure. Four steps make a b
 Decoder
 -------
 
-``rb_dec`` takes tickets into a burst-end queue (128 entries) and a fill queue (256 entries),
-burst-end first, and issues the oldest undecoded chunk of the ticket's channel. A ticket only
-credits its burst with a ready chunk when it arrives. A ticket at the head of its queue is
-discarded when its channel has no ready chunk left, which happens when the channel's chunks were
-already issued by its other tickets or its burst was aborted. Descriptors are held two deep per
-channel, so a lane must never post a third while two are held. The 64-state ACS array takes one step a clock with modulo path metrics,
-writes its decisions into even and odd survivor banks, and the traceback reads the other bank at
-two steps a clock. Path metrics are 10 bits wide, saved per channel after step 256 of a non-final chunk in a 64 × 640
-RAM and restored for the next one. A non-final chunk takes 321 clocks in steady state (the budget
-is 328). The issue decision reads the channel enables one clock late, so a chunk issued in the
-clock of a disable runs, and its message is discarded. The scheduler is written for any channel count and proved at four
-channels (``formal/``).
+``rb_dec`` takes tickets into a burst-end queue (128 entries) and a fill queue (256 entries) and
+issues the oldest undecoded chunk of the ticket's channel. A ticket only credits its burst with a
+ready chunk when it arrives. A ticket at the head of its queue is discarded when its channel has
+no ready chunk left, which happens when the channel's chunks were already issued by its other
+tickets or its burst was aborted. Descriptors are held two deep per channel, so a lane must never
+post a third while two are held. The 64-state ACS array takes one step a clock with modulo path
+metrics, writes its decisions into even and odd survivor banks, and the traceback reads the other
+bank at two steps a clock. Path metrics are 10 bits wide, saved per channel after step 256 of a
+non-final chunk in a 64 × 640 RAM and restored for the next one. A non-final chunk takes 321
+clocks in steady state (the budget is 328). The issue decision reads the channel enables one clock
+late, so a chunk issued in the clock of a disable runs, and its message is discarded. The
+scheduler is written for any channel count and proved at four channels (``formal/``).
 
-**Wait bound.** An accepted clock is one in which the datapath takes both a chunk and a marker
-(``sc_chunk_ready_i`` and ``sc_marker_ready_i`` high), and in every accepted clock with work
-waiting a ticket or a marker leaves. A channel's non-final tickets queue behind the first ticket
-of a ready chunk, so the only work that can leave before it is the tickets ahead of that ticket,
-one marker for each descriptor that another channel holds (a disable can abort any of them), and
-the burst-end ticket of a burst that another channel still writes. A channel has at most Q = 4
-tickets waiting (one per 256 steps of its soft buffer) and two descriptors, so a ready chunk
-waits at most (NCH − 1)·(Q + 3) accepted clocks. Burst-end tickets go first, so each descriptor
-that another channel posts during the wait adds two more (its burst-end ticket and its marker),
-and no bound holds without a limit on them. Markers go ahead of every ticket, lowest channel
-first, so a due marker of channel c waits at most 2c accepted clocks, plus one for each
-descriptor that a lower channel posts meanwhile.
+**Order of service.** The scheduler issues at most one chunk or marker a clock. An accepted clock
+is one in which the datapath takes both a chunk and a marker (``sc_chunk_ready_i`` and
+``sc_marker_ready_i`` high). In normal traffic a due marker goes first, then the head of the
+burst-end queue, and the fill queue only while the burst-end queue is empty. Markers are taken
+round robin, starting after the channel of the last marker so taken.
+
+Each queue counts the accepted clocks that its head has waited, from the clock in which the ticket
+before it left. A head that has waited AGE = NCH + 5 accepted clocks (69 at 64 channels) goes
+before every marker and before the other queue, and when both heads have waited that long the fill
+head goes first. Without this rule, other channels that keep starting and ending or aborting bursts
+could hold a fill ticket or a marker off for as long as they do, which can happen while the ring is
+held full and the datapath accepts rarely.
+
+A head ticket waits behind its channel's aborted oldest burst only while the channel's younger,
+live burst may need it, which is while the channel has no more tickets waiting than that burst
+has received. Such a head is held. A held head that has waited AGE makes its own channel's marker
+go next, ahead of the round robin, whose pointer stays where it was. Any other head behind an
+aborted burst is spare and is discarded at once.
+
+**Wait bound.** In every accepted clock with work waiting, a ticket or a marker leaves. A fill
+head leaves within AGE + 2 accepted clocks: AGE to age, at most one for its channel's marker and
+one to leave. After its channel's marker the head cannot be held again. To hold it, the channel
+must first abort its oldest burst while it has no younger one, and in that clock the head is spare
+and leaves, because it goes first. A burst-end head leaves within AGE + 5: once aged, it can wait
+for the fill head twice (its channel's marker, then the fill ticket) and for its own channel's
+marker twice. The second time needs a spare ticket of its channel to leave the fill queue ahead of
+it, which the fill queue does at most once before the burst-end head leaves.
+
+A channel has at most Q = 4 tickets waiting (one per 256 steps of its soft buffer), so at most
+(NCH − 1)·Q tickets are ahead of a ready chunk's first ticket in either queue, and the chunk waits
+at most ((NCH − 1)·Q + 1)·(AGE + 5) − 1 accepted clocks without being issued.
+
+A due marker waits for at most one pass of the round robin (NCH − 1 markers of other channels),
+two accepted clocks of the fill head and three of the burst-end head, so at most NCH + 4 accepted
+clocks. AGE is longer than that, so neither queue ages twice during a marker's wait. The bounds do
+not depend on how often other channels post descriptors or tickets, nor on how often they abort.
 
 .. list-table::
    :header-rows: 1
@@ -1035,22 +1059,18 @@ descriptor that a lower channel posts meanwhile.
    * - accepted clocks without issue, at most
      - 4 channels
      - 64 channels
-   * - ready chunk, no descriptor posted elsewhere during the wait
-     - 21
-     - 441
-   * - ready chunk, at most two descriptors posted by each other channel
-     - 33
-     - 693
-   * - due marker of the highest channel, at most two descriptors posted by each lower channel
-     - 12
-     - 252
+   * - ready chunk
+     - 181
+     - 18,721
+   * - due marker
+     - 8
+     - 68
 
-Two descriptors of one channel are at least a unique word and a header (96 symbols, 8,640 clocks
-at 4 Msym/s) apart, and the datapath accepts at least once every 328 clocks while it decodes and
-its output is not held, so at least 26 accepted clocks pass between them. At four channels a wait
-of 33 accepted clocks therefore sees at most two descriptors of each other channel. At 64
-channels a wait can outlast that spacing, so there the bound is 441 accepted clocks plus two for
-each descriptor that another channel posts during the wait.
+The chunk bound lets every ticket ahead age in turn, which needs the other channels to keep the
+markers or the burst-end queue busy for the whole wait. In normal traffic a ready chunk waits for
+the tickets ahead of it and for the markers and burst-end tickets that arrive meanwhile. The bound
+in clocks depends on how often the datapath accepts, at least once every 328 clocks while it
+decodes and its output is not held.
 
 Parity, records and registers
 -----------------------------

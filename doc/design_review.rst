@@ -194,3 +194,18 @@ README's known issues.
      - A sample whose rails both lie within the hold level (``AGC`` bits 31:24, reset 0, so exact
        zeros) leaves the gain unchanged (interface specification, Receiver parameters, AGC).
      - ``silence`` and ``lane_agc_hold``.
+   * - 19
+     - With the ring held full the datapath accepts rarely, so a wait can outlast the spacing of
+       other channels' descriptors. Their burst-end tickets, which went first, then hold a fill
+       ticket off without limit, and channels below a due marker, which went lowest first, can do
+       the same to it. A head ticket that waits for its channel's marker can be made to wait again
+       each time the channel posts and aborts a new burst.
+     - medium
+     - A queue head that has waited AGE = NCH + 5 accepted clocks goes before markers and the
+       other queue, fill head first, and a held aged head calls its own channel's marker. Markers
+       are taken round robin. A head behind an aborted burst waits only while the channel's live
+       younger burst may need its ticket, and is discarded otherwise (design guide, Decoder, Order
+       of service).
+     - ``rb_dec_sched`` ``bound`` (``make formal``): a ready chunk within 181 and a due marker
+       within 8 accepted clocks at four channels, with no limit on posting. ``a_bounded`` and
+       ``a_ticket_order`` in the decoder checker at 64 channels, ``make load``.

@@ -1072,30 +1072,25 @@ every top-level test checks them at full size, with the exceptions given below.
      - properties
    * - ``rb_dec_sched`` ``prove``
      - 4 channels on 2 lanes, 16-deep ticket queues, at most 4 tickets waiting per channel,
-       2-bit tags, bursts of 1 to 4 chunks
+       2-bit tags, bursts of 1 to 4 chunks, AGE = 9
      - k-induction, depth 3 (Bitwuzla)
      - every chunk is issued once, in order, with its burst's tag, index, final flag and start;
-       one marker per aborted burst; a ticket leaves only from a channel that has one; whenever
-       work waits and the datapath takes both kinds of item, one ticket or marker leaves; the
-       pending counts, busy flags and queue contents match the reference; no ticket or
-       descriptor is lost
-   * - ``rb_dec_sched`` ``link``
-     - as ``prove``, with the ``prove`` properties taken as assumptions
-     - k-induction, depth 2 (Bitwuzla)
-     - a ticket that leaves while its channel has a ready chunk issues it; markers leave lowest
-       channel first; a ready chunk stays ready until it is issued or its burst is aborted
+       one marker per aborted burst; a ticket leaves only from a channel that has one, from the
+       queue that the order of service names; an aged head that is not held leaves before any
+       marker; whenever work waits and the datapath takes both kinds of item, one ticket or
+       marker leaves; the pending counts, busy flags, head ages and queue contents match the
+       reference; no ticket or descriptor is lost
    * - ``rb_dec_sched`` ``bound``
-     - a model of the scheduler's descriptors and ticket counts at 4 channels, with the lane
-       rules of ``prove``, outputs held to the ``prove`` properties, and at most two descriptors
-       posted by each other channel while a channel waits
+     - as ``prove``, with the ``prove`` properties taken as assumptions, one watched channel
+       chosen freely, and no limit on how often the lanes post
      - k-induction, depth 2 (Bitwuzla)
-     - a ready chunk waits at most 33 accepted clocks and a due marker at most 12, with the
-       ranking invariants that give these bounds
+     - a ready chunk of the watched channel waits at most 181 accepted clocks and a due marker at
+       most 8, with the head and ranking invariants that give these bounds
    * - ``rb_dec_sched`` ``reach``
      - as ``bound``
-     - cover, depth 24
-     - a chunk that has waited 10 accepted clocks while another channel posted a descriptor, a
-       marker that has waited 4
+     - cover, depth 16
+     - a chunk that has waited AGE accepted clocks, a marker that has waited two, an aged fill
+       ticket that leaves ahead of burst-end tickets
    * - ``rb_dec_sched`` ``cover``
      - as ``prove``
      - cover, depth 16
@@ -1113,33 +1108,34 @@ every top-level test checks them at full size, with the exceptions given below.
        stop that cuts an admitted burst, a write launched while an earlier one is unanswered, an
        abort marker that returns a reservation
 
-The ``link`` task takes the assertions of the ``prove`` task as assumptions, which is sound because
-``prove`` shows them in every reachable state, and proves from them the three properties of its
-row, which the ``bound`` task needs.
+The ``bound`` task reads the same harness and RTL with the assertions of the ``prove`` task
+taken as assumptions, which is sound because ``prove`` shows them in every reachable state. It
+follows the wait of one channel, which the solver picks and then holds. The lanes keep only the
+rules of the ``prove`` harness, so other channels can post descriptors and tickets and abort
+bursts in any clock. The wait counts accepted clocks (both ready inputs high) in which the
+watched channel's ready chunk or due marker is not issued. A wait that an abort turns from a
+chunk into a marker is counted afresh.
 
-The ``bound`` task does not read the RTL. It proves the wait bound of the design guide's decoder
-section on a model of the scheduler's state: per channel the two descriptors with their abort
-flags, the burst that the lane writes, and the tickets in each queue with those ahead of the
-watched channel's first ticket, leaving free which of the tickets ahead leaves first. The
-scheduler's outputs are free, held only to what ``prove`` and ``link`` show of the RTL in every
-reachable state. A ticket leaves from the head, burst-end queue first. In every accepted clock
-(both ready inputs high) with work waiting a ticket or marker leaves, and a marker whenever one is
-due. Markers go lowest channel first and only for an aborted oldest descriptor. A chunk issues
-only for a live oldest descriptor, and a final chunk only after the lane has finished its burst.
-A ticket that leaves while its channel has a ready chunk issues it, and a ready chunk stays ready
-until it is issued or aborted. The model's lane rules are those of the ``prove`` harness, so
-every run of the scheduler is a run of the model, and the bound holds for the RTL.
+The task proves these invariants, from which the bounds of the design guide (Decoder, Wait
+bound) follow at AGE = 9:
 
-While a channel has a ready chunk, the accepted clocks it has waited, plus the tickets ahead of
-its first ticket, plus the descriptors and open bursts of the other channels, never exceed 21
-plus two for every descriptor that another channel posted during the wait. While it has a due
-marker, the accepted clocks it has waited plus the descriptors of lower channels never exceed two
-per lower channel plus one for every descriptor that a lower channel posted. A wait that an abort
-turns from a chunk into a marker is counted afresh. The harness lets each other channel post at
-most two descriptors during one wait, which gives 33 and 12 accepted clocks. The design guide
-gives the reason for that limit. Burst-end tickets go ahead of fill tickets, so without it the
-other channels can hold off a chunk as long as they keep starting and ending bursts. The
-``reach`` task shows that the model's rules still allow long waits, so the proof is not empty.
+- A fill head has waited at most AGE + 1 accepted clocks, and after AGE + 1 its channel holds no
+  aborted oldest burst behind which a live one waits.
+- A burst-end head has waited at most AGE + 4. Each accepted clock after it has aged is a turn
+  of the fill head or a marker call of its own, with at most one fill call, one fill ticket and
+  two calls of its own, the second only after a fill ticket has left.
+- While a chunk waits, its wait plus AGE + 2 for each ticket ahead of its channel's first fill
+  ticket is at most 12·(AGE + 2) plus the fill head's wait, and the same holds with AGE + 5 for
+  the burst-end queue. At most 12 tickets of other channels are ahead, so the chunk waits at most
+  13·(AGE + 5) − 1 = 181 accepted clocks.
+- While a marker waits, its wait plus the channels ahead of it in the round robin is at most
+  NCH − 1 plus the turns of the aged heads so far, which are at most two of the fill queue and
+  three of the burst-end queue, so the marker waits at most NCH + 4 = 8 accepted clocks.
+
+The ``reach`` task shows that the rules of the harness, with the ``prove`` properties as
+assumptions, still allow long waits and an aged fill ticket going ahead of burst-end tickets, so
+the proof is not empty. It does not show a held aged head calling its marker, because that takes
+a few more clocks of depth than the task's time allows.
 
 The records harness instantiates ``rb_rec`` itself, with its channel count, tag, message index
 and ring index widths set to the small values above, and drives it with a parity-side source and
@@ -1190,11 +1186,11 @@ keeps its burst flags by the low 8 bits of the burst sequence number, which is e
 the unit holds at most seven records.
 
 ``rb_dec_chk`` holds its own reference of the scheduler with the ordering properties,
-and ``a_bounded`` checks the same wait bound at 64 channels in accepted clocks: a chunk's wait
-against the work ahead of it when the wait began, at most 441, plus two for every descriptor
-posted since by another channel, and a marker's wait against the descriptors of lower channels,
-at most 126, plus one for every descriptor a lower channel posted. ``a_ticket_order`` checks
-that tickets leave their queues first in, first out, burst-end queue first.
+and ``a_bounded`` checks the wait bound of the design guide at 64 channels in accepted clocks,
+at most 18,721 for a ready chunk and 68 for a due marker. ``a_ticket_order`` checks that
+tickets leave their queues first in, first out, from the queue that the order of service names.
+The checker ages the reference queue heads itself. At the end of a run it prints the longest
+waits that it saw.
 
 Cover points
 ------------
