@@ -36,7 +36,7 @@ LANE_BIN := $(LANE_BUILD)/rb_lane_tb
 LANE_CASE_BUILD := $(BUILD)/lane
 
 # Top-level cases in Verilator, the cases also run in the simulator, and the known failures
-# (each also in the README's known issues).
+# (each also under Known issues in KNOWN_ISSUE_DOCS).
 TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 reserved_rate \
 	shuffled_order hazard_round_robin back_to_back punct_rates header_errors lane_error reconfig \
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
@@ -89,7 +89,7 @@ endif
 # A run that stops in a fatal error writes no counts, so the known failures are left out.
 COV_TESTS = $(filter-out $(KNOWN_FAIL:%=%.%),$(UNITS:%=%.unit-verilator) \
 	$(TOP_CASES:%=%.top-verilator) $(LANE_CASES:%=%.lane-verilator))
-# Cover points that no test reaches yet, each in the README's known issues.
+# Cover points that no test reaches yet, each under Known issues in KNOWN_ISSUE_DOCS.
 COVER_KNOWN ?= rb_tim_chk.c_mb_meet rb_det_chk.c_mb_meet rb_car_chk.c_mb_meet \
 	rb_car_chk.c_header_all_seeded rb_fifo_chk.c_full_push_pop
 
@@ -97,8 +97,11 @@ TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 	$(TOP_CASES:%=%.top-verilator) $(SIM_CASES:%=%.top-sim) \
 	$(LANE_CASES:%=%.lane-verilator) $(LANE_SIM_CASES:%=%.lane-sim)
 
-.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab coverage formal formal-runs mutants \
-	mutant-proofs tool-versions tools-present clean FORCE
+# Documents whose Known issues section lists every entry of KNOWN_FAIL, COVER_KNOWN and MUTANT_KNOWN
+KNOWN_ISSUE_DOCS := doc/verification.rst
+
+.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab coverage formal formal-runs \
+	mutants mutant-proofs tool-versions tools-present clean FORCE
 
 all: lint test elab
 
@@ -178,7 +181,7 @@ test:
 	done; \
 	for entry in $(KNOWN_FAIL); do \
 	  if ! $(call known_issue,"$$entry"); then \
-	    echo "KNOWN_FAIL entry $$entry is not in the README's known issues"; \
+	    echo "KNOWN_FAIL entry $$entry is not under Known issues in $(KNOWN_ISSUE_DOCS)"; \
 	    unexpected=$$((unexpected + 1)); \
 	  fi; \
 	done; \
@@ -187,14 +190,16 @@ test:
 
 test-runs: $(TEST_NAMES:%=$(RESULTS)/%.result)
 
-# The README's known issues, from their heading to the next heading. An entry of KNOWN_FAIL or
-# COVER_KNOWN must stand there as a whole name, not as part of a longer one.
-KNOWN_ISSUES = awk '/^Known issues$$/ { inside = 1; getline; next } \
-	inside && /^(-+|=+|~+|\^+)$$/ { ended = 1; exit } \
+# Print the Known issues section of each document of $(1), from its heading to the next heading
+# or the end of the file.
+known_issues_of = awk 'FNR == 1 { if (inside && lines) print held; inside = 0; lines = 0 } \
+	/^Known issues$$/ { inside = 1; lines = 0; getline; next } \
+	inside && /^(-+|=+|~+|\^+)$$/ { inside = 0; next } \
 	inside { if (lines++) print held; held = $$0 } \
-	END { if (lines && !ended) print held }' README.rst
-# $(1) shell word holding the entry
-known_issue = $(KNOWN_ISSUES) | grep -qE \
+	END { if (inside && lines) print held }' $(1)
+# $(1) shell word holding a KNOWN_FAIL, COVER_KNOWN or MUTANT_KNOWN entry, which must stand in a
+# Known issues section as a whole name, not as part of a longer one
+known_issue = $(call known_issues_of,$(KNOWN_ISSUE_DOCS)) | grep -qE \
 	"(^|[^[:alnum:]_.])$$(printf '%s' $(1) | sed 's/[.]/\\./g')([^[:alnum:]_.]|[.]([^[:alnum:]_]|$$)|$$)"
 
 # Reasons for a field left out that no top-level case may give: the model's receiver gives an SNR
@@ -330,7 +335,7 @@ coverage:
 	@echo "coverage: leaves out the known failures $(KNOWN_FAIL)"
 	@for entry in $(COVER_KNOWN); do \
 	  if ! $(call known_issue,"$$entry"); then \
-	    echo "COVER_KNOWN entry $$entry is not in the README's known issues"; exit 1; \
+	    echo "COVER_KNOWN entry $$entry is not under Known issues in $(KNOWN_ISSUE_DOCS)"; exit 1; \
 	  fi; \
 	done
 	$(PYTHON) scripts/coverage.py --data $(RESULTS) --tests "$(COV_TESTS)" \
@@ -392,16 +397,18 @@ MUTANT_ROWS ?= all
 MUTANT_JOBS ?= 2
 # lane rows of kind lane-sim run in the simulator, from unknown values
 MUTANT_SIM_LANE = $(call SIM_RUN,$(LANE_LIST),rb_lane_tb,1)
-# Survivors that still wait for a new test, each in the README's known issues.
+# Survivors that still wait for a new test, each under Known issues in KNOWN_ISSUE_DOCS.
 MUTANT_KNOWN ?=
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --rows $(MUTANT_ROWS) --jobs $(MUTANT_JOBS) \
-	  --build-jobs $(JOBS) --known "$(MUTANT_KNOWN)" --sim-lane "$(MUTANT_SIM_LANE)"
+	  --build-jobs $(JOBS) --known "$(MUTANT_KNOWN)" --issues "$(KNOWN_ISSUE_DOCS)" \
+	  --sim-lane "$(MUTANT_SIM_LANE)"
 
 # the equivalence proofs of the mutant table alone
 mutant-proofs:
-	$(PYTHON) scripts/mutants.py run --kinds proof --jobs $(MUTANT_JOBS) --known "$(MUTANT_KNOWN)"
+	$(PYTHON) scripts/mutants.py run --kinds proof --jobs $(MUTANT_JOBS) --known "$(MUTANT_KNOWN)" \
+	  --issues "$(KNOWN_ISSUE_DOCS)"
 
 tool-versions:
 	@for tool in $(TOOL_VERSIONS); do $$tool --version; done

@@ -4,7 +4,7 @@ Runner-BDM design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported the faults they could show. The plan was fixed as the table says. A
 test marked not yet written does not exist yet, and a test that exists but fails is listed in the
-README's known issues.
+verification document's known issues.
 
 .. list-table::
    :header-rows: 1

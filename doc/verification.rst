@@ -200,6 +200,29 @@ Model fields
           them fails, in ``make test`` and ``make load`` (``TOP_NEVER_UNPREDICTED`` in the
           Makefile)
 
+Lock at thresholds near 1
+   A noiseless burst holds lock at ``LOCK_THR`` 0xFFFF only while its derotated Q' stays below
+   about 2.8 LSBs rms at an I' of 1,023, because that threshold lets a/b fall no more than 2^−16
+   below one. The derotation through the 1,024-point phase table leaves about 3 LSBs, so such a
+   burst falls out of lock after nearly every payload symbol and counts in ``LOCK_LOSS``. The
+   floating-point receiver does not follow this rounding, and its ratio lies about 10^−7 below 1.
+   The top-level cases therefore check a lock bit or ``LOCK_LOSS`` only where the receiver's
+   shortfall 1 − a/b, with a whole table step of phase error added, lies a factor of 4 away from
+   1 − ``LOCK_THR``/65536. ``register_sweep`` runs its bursts at 0xF800 and writes 0xFFFF only as
+   a register check. Thresholds closer to 1 are compared bit for bit only in the lane testbench
+   (``lane_lock`` and ``lane_lock_edge``), on lane 0.
+
+SNR of noisy bursts
+   The specification bounds the SNR field only against the block's own derotated outputs and
+   leaves K anywhere from 96 to 128. The ports show neither, and the specification fixes the front
+   end ahead of them only in part (the anti-alias filter by its length and band edges, the
+   interpolator and the matched filter's coefficients not at all). It states no bound of the field
+   against the true Es/N0 or against an ideal receiver, so no per-record tolerance follows from
+   it. Outside ``perf-snr`` the checker leaves out the SNR of every noisy burst, and ``perf-snr``
+   checks the mean of each point. On noisy bursts the field is compared bit for bit only in the
+   lane testbench (``lane_noise``), against the bit-true model of the design guide's lane
+   arithmetic.
+
 When ``exact`` is 1, each record must also equal the next expected record of its channel in every
 field of ``expected.txt``: burst sequence number, index, count, rate, spare bit, all 256 message
 bits and CRC pass. A record of a channel with no expected record left is an error, and every
@@ -615,6 +638,13 @@ channel's first output presented after clock t − 21, which gives the same outp
 from 1 to 24. A timing seed posted before the channel's enable, or in its clock, is not
 applied, because the enable clears the mailbox.
 
+The model applies every field of ``AGC`` to a sample in the clock of its transfer. The design
+guide takes the hold level then, the update shift at the gain update and the target two registers
+before it, and gives no clock for that update, so the model cannot follow a write to ``AGC`` while
+channels run, and no lane case makes one. The comparator takes a channel's enable and epoch in the
+clock in which an item reaches a unit, not at the unit's liveness tests (design guide, Disable and
+enable), so a lane case compares a disable bit for bit only where the two agree.
+
 Some checks need no model and compare no clocks. The detector's carrier seeds must carry burst
 sequence numbers from 0 in every enable, and each declaration must count once in ``DETECTED``.
 The burst information must carry the rate, message count, spare bit and burst sequence number of
@@ -701,7 +731,7 @@ Tests
 ``make test`` runs the unit testbenches, the cases of ``TOP_CASES`` in Verilator and the cases of
 ``SIM_CASES`` in the simulator, and the lane cases of ``LANE_CASES`` in Verilator and of
 ``LANE_SIM_CASES`` in the simulator. A case in ``KNOWN_FAIL`` runs and reports, but does not fail the
-target, and must be listed by name in the README's known issues.
+target, and must be listed by name under Known issues below.
 
 .. list-table::
    :header-rows: 1
@@ -1029,7 +1059,7 @@ document, and after them the other cover points of the checkers, each with its c
 instances and tests. It fails when the design's lines or its branches fall below 90%, when a
 cover point outside ``COVER_KNOWN`` is missed, when a cover point of the table is not in the
 counts, when a test left no counts, or when an exclusion matches nothing. Each entry of
-``COVER_KNOWN`` must also be named in the README's known issues. ``COVERAGE=0`` builds the tests
+``COVER_KNOWN`` must also be named under Known issues below. ``COVERAGE=0`` builds the tests
 without counting.
 
 A run that ends in ``$fatal`` writes no counts. The cases of ``KNOWN_FAIL`` are therefore left
@@ -1050,6 +1080,32 @@ builds, so those files carry no points at all, and it must name at least one fil
 of lines must match a point. Uncovered lines and branches are listed in
 ``build/coverage/missed.txt``, and the annotated sources are written to
 ``build/coverage/annotated``.
+
+Cover points that no case reaches
+   Five cover points are missed by every case and listed in ``COVER_KNOWN``, each for the reason
+   below.
+
+   - ``rb_tim_chk.c_mb_meet``, ``rb_det_chk.c_mb_meet`` and ``rb_car_chk.c_mb_meet`` count a
+     channel's mailbox post in the same clock as the take of its previous post. The lane's own
+     spacing of events rules this out, so no stimulus at the ports reaches them. A timing seed is
+     taken by the channel's next mid interpolant, an arm event at the detector's next output of
+     the channel and a carrier seed when the header's first pair leaves the 12-pair delay line.
+     The detector posts no other seed before it is re-armed, after the header's last symbol at the
+     earliest, and two arm events of one channel lie at least four payload pairs apart (a valid
+     header, then an overflow at its first soft-buffer word). Each event is therefore taken
+     before the next one of its channel is posted.
+   - ``rb_car_chk.c_header_all_seeded`` counts a header seeded whole, which cannot happen. The
+     derotation output that posts the seeds comes 1 to 3 symbols after the best output, and the
+     matched filter lags the interpolator by 8 symbols, so the first interpolant with the new
+     seed toggle lies at least 9 symbols past the header's first symbol at any symbol rate. At
+     most 23 header symbols are seeded.
+   - ``rb_fifo_chk.c_full_push_pop`` counts a full FIFO pushed and popped in one clock. The
+     checker is bound to the parity unit's output queue and to the three parity port queues of
+     the statistics events. The parity unit takes a message only with a slot reserved in its
+     queue (its checker's ``a_ready_room`` and ``a_no_overflow``), so that queue is not pushed
+     while full. A parity port posts at most one event in 32 clocks and is granted within about
+     ten (design guide, Statistics events), so its queue holds at most one event. This is an
+     argument, not a run.
 
 Formal proofs
 -------------
@@ -1196,6 +1252,36 @@ posted since by another channel, and a marker's wait against the descriptors of 
 at most 126, plus one for every descriptor a lower channel posted. ``a_ticket_order`` checks
 that tickets leave their queues first in, first out, burst-end queue first.
 
+Limits of the proofs
+   The scheduler's bound is counted in accepted clocks. The bound in clocks depends on how often
+   the datapath accepts, which the proof leaves free. The limit of two descriptors posted by each
+   other channel during one wait is needed, because burst-end tickets go ahead of fill tickets
+   and markers ahead of both. Only a rule that lets a fill ticket that has waited go ahead of
+   burst-end tickets, with markers that yield to it, would remove the limit. The design guide
+   derives the limit from the spacing of a channel's descriptors (96 symbols) and the longest
+   chunk (328 clocks), which holds only while the datapath's output is not held. At 64 channels a
+   wait can last long enough for other channels to post more than two descriptors, and there the
+   bound is checked in simulation only (``a_bounded``). The limit of 4 tickets per channel also
+   counts the tickets of an aborted burst that still wait to be discarded, which the design
+   bounds only through the time a new burst needs to fill its buffer.
+
+   The records proof is not shown at more than two channels or at 16-bit ring indices, and
+   progress is not proved: no record is skipped or repeated, but a waiting record is not shown to
+   be written in the end. The properties of ``rb_rec_chk`` that came with this proof have run on
+   the records unit testbench, on ``ring_stop_restart``, ``axi_error_restart``, ``one_burst_r12``,
+   ``axi_stall_overflow`` and ``ring_hold`` in Verilator and on ``one_burst_r12``,
+   ``ring_stop_restart`` and ``axi_error_restart`` in the simulator, not yet on the rest of the
+   suite. Because burst sequence numbers start again at an enable,
+   ``rb_rec_chk`` would report a false double count if a stop came while a re-enabled channel's
+   first burst waits in the ring stage and the abort marker of its burst cut by the disable has
+   not yet arrived. The dropped-burst counts are matched to bursts by the unit's own rule
+   (refused at admission, still arriving or with its last record queued at a stop, or with its
+   last record in flight at the first error response). The proof therefore shows that this rule
+   counts no burst twice and no published one, not that the rule is the specification's. By that
+   rule a burst cut by a disable whose abort marker has not reached the ring stage when a stop
+   comes is counted in ``DROPPED`` as well as in ``ABORTED``, which the specification (Stop)
+   allows, since the ports do not show which comes first.
+
 Cover points
 ------------
 
@@ -1272,10 +1358,39 @@ fail the target. A mutant is killed when its test fails a check, including the t
 watchdog. A build error, a crash of the simulator or a run past the time limit is no kill and fails
 the target, and so does a survivor that is not in ``MUTANT_KNOWN``. The copies are built without
 coverage and with one output file per module, through a compiler cache when ``ccache`` is
-installed, so that each copy recompiles little more than its faulty module. A known survivor must be in the README's known
-issues. At most two rows may be waived, each with its reason in the waiver column. The target
+installed, so that each copy recompiles little more than its faulty module. A known survivor must be named under Known issues
+below. At most two rows may be waived, each with its reason in the waiver column. The target
 prints each mutant's result as it ends and a table of all of them at the end. ``make
 mutant-proofs`` runs the proofs alone.
+
+The front-end rows run against lane cases, the rows of the decoder, parity and records units
+against their unit testbenches, the register rows and mutants 22 and 23 against top-level cases,
+and mutants 1, 5, 8, 13, 19 and 21 as equivalence proofs. Mutants 4 and 15 fail ``lane_reset`` in
+the simulator on the header checker's ``a_known`` and the soft-buffer checker's ``a_queue_level``.
+Mutant 23 fails ``one_burst_r12`` on the parity checker's ``a_held``, 28 fails ``register_access``
+with one record missing, 29 fails ``reset_traffic`` on the register checker's ``a_ring_start`` in
+the first clock after reset, and 30 fails ``irq_coalesce``, whose ``RECORDS`` timer check finds
+the cause one clock late. A signal-by-signal proof in the manner of mutant 5, not kept in the
+project, found mutant 29 equal to the design at the outputs of the register block and the
+records unit, so only the checker sees it.
+
+Mutant 16 starts the soft-buffer write queue's read pointer one entry ahead, so every entry
+leaves one push late and the last entry of a run stays in the queue. ``lane_last_ticket`` ends on
+a burst's final ticket and needs all 66 reads of its chunk, which the mutant never gives. The
+lane comparison does not check the clock of a released ticket, so the other lane cases pass the
+mutant. It has run against ``lane_last_ticket`` in the simulator only.
+
+Mutant 22 writes a channel's second burst information slot on every clock while the channel's
+next post would take that slot. It therefore needs a burst's information to arrive while the last
+message of the channel's previous burst has not yet reached the parity unit. The next burst posts
+its information 208 symbols (52 µs at 4 Msym/s) after the previous burst ends. In
+``back_to_back_busy`` the 62 final chunks ahead of the watched channels are decoded within about
+that time (the case's worst record latency is 51.6 µs), so ``back_to_back_stall`` also holds the
+write channels not ready for 100 µs. The mutant fails it on the parity checker's
+``a_info_found`` for channel 59. It passes ``back_to_back_busy`` and a copy of
+``back_to_back_stall`` without the stall (seed 1), so the kill depends on the stall. No unit
+testbench holds the parity unit's burst information, and the lane testbench ends before the
+parity unit.
 
 The proofs take the design and the mutant side by side in one miter with the same inputs, start
 both in reset, and prove with k-induction that the outputs agree in every later clock. SymbiYosys
@@ -1335,3 +1450,208 @@ internal state of both copies agrees, which makes the proof inductive.
    the exponential's table is checked to give a mantissa of at least 128. The soft value is then
    7 for every nonzero input in both copies. A copy whose fault reaches shifts up to 5 leaves the
    soft value unproven and fails.
+
+Results
+-------
+
+Each target below is a figure of the requirements or of the specification, and each result names
+the make target that measured it. The README gives the same results in short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - target
+     - result
+     - measured by
+   * - lost bursts and soft-buffer overflows at 64 channels, 4 Msym/s, rate 3/4, eight-message
+       bursts with 16-symbol guards, 25% write backpressure, 2 ms of traffic
+     - none
+     - none: 1,536 of 1,536 records exact, ``DROPPED`` and ``OVERFLOW`` 0 on every channel,
+       187 Mbit/s of messages
+     - ``make load`` (``full_load``)
+   * - peak soft-buffer fill at that load
+     - reported
+     - 364 of 1,024 steps
+     - ``make load`` (``full_load``)
+   * - decoder occupancy at that load
+     - reported
+     - ACS fed in 481,300 of the run's 854,512 clocks (56.3%), or 63.6% of the 756,264 clocks
+       from the first record to the last
+     - ``make load`` (``full_load``)
+   * - worst latency from a burst's last symbol to its record
+     - 100 µs at full load
+     - 9.06 µs at full load; 68.7 µs with 64 channels at 1 Msym/s whose bursts end together
+     - ``make load`` (``full_load``, ``latency_1msym``)
+   * - a channel's records alone and at full load
+     - identical
+     - identical (channel 37)
+     - ``make load`` (``load_alone``)
+   * - full design at the slow corner, 2,780 ps clock
+     - no negative slack
+     - +210 ps buffered without wires, no negative slack; the layout estimate misses by 1 ps
+       (see Known issues); 382,868 cells
+     - ``make synth``
+   * - layout of every block at both corners, 2,780 ps clock
+     - every net routed, no router DRC violation, no negative setup or hold slack
+     - 15 of 15 blocks met, worst setup slack +61.5 ps (``rb_car``), worst hold slack +4.1 ps
+       (``rb_par``)
+     - ``make pnr``
+   * - routed netlist of every block against its RTL
+     - equivalent
+     - 15 of 15 equivalent
+     - ``make eqcheck``
+   * - synthesized netlist of the full design in the simulator, from unknown state
+     - every control output known after reset, ``one_burst_r12`` passes
+     - every control output known in the 3,000 clocks after reset; ``one_burst_r12`` passes
+       (80 s), on the netlist of 382,868 cells
+     - ``make gate-reset``, ``make gate-top``
+   * - Eb/N0 at 1% message error rate, rate 1/2, 4 Msym/s, ±1% carrier offset, random timing
+       phase, 2,048 messages a point at 3.50, 3.80, 4.10 and 4.40 dB (64 channels, four
+       eight-message bursts each)
+     - within 0.7 dB of the floating-point receiver's 3.50 dB
+     - 3.69 dB, 0.19 dB above (MER 2.15%, 0.63%, 0.49% and 0.10%)
+     - ``make perf-mer``
+   * - Eb/N0 at 1% message error rate as above at 1 Msym/s, 2,048 messages a point at 3.80 and
+       4.40 dB, against the 4 Msym/s floating-point point
+     - within 0.7 dB of the floating-point receiver's 3.50 dB
+     - 4.00 dB, 0.50 dB above (MER 1.71% and 0.34%)
+     - ``make perf-mer-1m``
+   * - timing loop jitter at Es/N0 10 dB, 4 Msym/s (16 channels, 32 eight-message bursts)
+     - within 25% of linear theory
+     - 0.0123 symbol rms against 0.0126 (ratio 0.98)
+     - ``make perf-jitter``
+   * - carrier loop jitter at Es/N0 10 dB, 4 Msym/s (the same run)
+     - within 25% of linear theory
+     - 0.0363 rad rms against 0.0366 (ratio 0.99)
+     - ``make perf-jitter``
+   * - bursts found at Es/N0 2 dB, ±1% random carrier offset, random timing phase and clock
+       offset, one-message bursts: 1,024 at 4 Msym/s (``perf_detect_4m``), and 320 at 2.5 Msym/s
+       with 128 at 1 Msym/s (``perf_detect_mixed``)
+     - at least 99%
+     - 100% in each case, with its record and in ``DETECTED``: 1,024 of 1,024 (95% lower bound
+       99.71%) and 448 of 448 (99.33%), together 1,472 of 1,472 (99.80%), and no testbench error
+       but the ``DETECTED`` reads (seed 1)
+     - ``make perf-detect``
+   * - coarse frequency error of the detector at Es/N0 2 dB, 4 Msym/s, ±1% random carrier
+       offset, no clock offset, 200 one-message bursts (50 on each of channels 3, 22, 41 and 60)
+     - rms at most 25% above the floating-point receiver's on the same samples
+     - mean −0.0054%, rms 0.0778% of the symbol rate (worst 0.189%), floating-point rms
+       0.0805% (ratio 0.97), 200 of 200 bursts compared
+     - ``make perf-freq``
+   * - SNR field against the floating-point estimate on the same input samples, 4 Msym/s,
+       40 one-message bursts a point at Es/N0 4, 7, 10, 13 and 16 dB, and 40 noiseless bursts
+     - mean difference within 0.5 dB at every point, every noiseless burst at 0x1400 (20 dB)
+     - mean difference +0.05, +0.10, +0.18, +0.29 and +0.49 dB (standard deviation 0.21 to
+       0.64 dB); field means 3.88, 7.13, 10.25, 13.08 and 15.96 dB; 40 of 40 noiseless bursts at
+       0x1400
+     - ``make perf-snr``
+   * - false bursts in noise alone at the AGC target level, 64 channels at 4 Msym/s, 2.5 ms each
+     - at most 2 in 64 channel-ms
+     - 0 in 160.3 channel-ms (``DETECTED`` 0 on all 64 channels), so 0 in 64 channel-ms with a
+       one-sided 95% upper bound of 1.20, and no testbench error but the ``DETECTED`` reads
+       (seed 1); the same with ``SEED=2``, which draws other noise
+     - ``make perf-false``
+   * - bursts decoded after 20 ms of idle noise at 1 Msym/s (channels 5 and 40), four two-message
+       bursts each at +100 and −100 ppm symbol-clock offset, Es/N0 10 dB
+     - every message
+     - 16 of 16 messages, ``DETECTED`` 4 of 4 on both channels
+     - ``make perf-idle``
+
+The performance targets ran on different states of the design. ``perf-false`` (seeds 1 and 2)
+and ``perf-detect`` (seed 1) ran on the current design. ``perf-mer``, ``perf-mer-1m``,
+``perf-snr``, ``perf-jitter``, ``perf-freq`` and ``perf-idle`` ran with the timing seed's drift
+term and the AGC hold, but before the RAM wrapper banked its deep arrays over 64-word register
+files, and have not run since. These six print the testbench's errors by kind without failing
+on them, unlike ``perf-detect`` and ``perf-false``.
+
+At Es/N0 16 dB the SNR field's mean lies 0.49 dB above the floating-point estimate, against a
+target of 0.5 dB, while it lies 0.04 dB below the true Es/N0. The margin shrank when the timing
+seed began to take back the loop's drift, which put the design's sampling closer to the symbol
+centre than before. The floating-point receiver's own timing seed does not take back its loop's
+pull-in, which is the suspected reason for its lower estimate at 13 and 16 dB. This is not
+confirmed.
+
+A full run of the suite with coverage (seed 1), made before ``register_sweep`` and
+``back_to_back_stall`` joined it, measured 99.6% of the design's lines and 97.7% of its branches
+(the registers lowest at 93.0% of branches). The coverage of the current suite is the one that
+``make coverage`` prints in CI.
+
+``make formal`` spends nearly all of its time in the scheduler's ``prove`` task. In its last run,
+at a load average of about 3 to 5 on eight cores, every task passed in about 7.5 minutes:
+``prove`` 424 s, ``link`` 7 s, ``bound`` 15 s, ``cover`` 22 s and ``reach`` 34 s for the
+scheduler, and ``prove`` 27 s and ``cover`` 13 s for the records unit. The proofs of mutants 8
+and 13 take about 5 and 2 minutes of processor time.
+
+The last whole ``.ci/run`` before the testbench builds were shared, in a clean clone with an empty
+``HOME`` and four mutants at a time, took 51 minutes on eight cores while other runs kept the
+load average at about 8 to 12: ``make lint test elab`` 1,814 s, ``make coverage`` 3 s, ``make
+formal`` 414 s and ``make mutants`` 846 s (24 killed, 6 proved equal).
+
+Known issues
+------------
+
+Each entry names a failing case, a missed target, a part not built yet or a weakness of the
+checks, with its reason. A case of ``KNOWN_FAIL`` stays in the suite and runs in CI without
+failing it. Each entry of ``KNOWN_FAIL``, ``COVER_KNOWN`` and ``MUTANT_KNOWN`` in the Makefile must
+be named here.
+
+- At a symbol-clock offset of 100 ppm, a run of equal symbols gives the timing loop no error to
+  track, so the sampling phase drifts by the offset times the run's length. The payload of the
+  longest rate-1/2 burst (4,108 symbols) can drift about 0.41 symbol, and by an ideal
+  raised-cosine estimate a single flipped bit among equal bits takes a hard-decision error from
+  about 0.42 symbol.
+- A timing seed that moves the sampling earlier than the interpolator's window allows is cut,
+  and the timing loop must take up the rest of the move, less than one interpolant period (design
+  guide, Timing).
+- ``perf-mer``, ``perf-mer-1m``, ``perf-snr``, ``perf-jitter``, ``perf-freq`` and ``perf-idle``
+  have not run since the RAM wrapper banked its deep arrays, and they do not fail on testbench
+  errors (Results).
+- ``perf-snr`` passes at Es/N0 16 dB by 0.01 dB (Results).
+- The lane model cannot follow a write to ``AGC`` while channels run, and no lane case makes one
+  (Lane testbench).
+- At ``LOCK_THR`` 0xFFFF a noiseless burst falls out of lock after nearly every payload symbol and
+  counts in ``LOCK_LOSS``, because the phase table's derotation leaves about 3 LSBs of Q'. The
+  top-level cases check lock only well away from the threshold (Checks on every record).
+- No lane case reaches the ±64 limit of a timing seed's slip. The slips of the lane cases in the
+  simulator lie from −18 to +13 LSBs.
+- The record checker leaves out the fields that the model cannot predict: the SNR of noisy bursts
+  outside ``perf-snr``, the frequency below Es/N0 10 dB, the bit errors of a noisy channel and the
+  alarm where noise or a cut burst can change the CRC count. The specification gives no
+  per-record bound of the SNR field that the ports can show (Checks on every record).
+- The lane comparator takes a channel's enable and epoch when an item reaches a unit, not at the
+  unit's liveness tests, so a disable is compared bit for bit only where the two agree (Lane
+  testbench).
+- Five cover points cannot be reached from the ports and are listed in ``COVER_KNOWN``:
+  ``rb_tim_chk.c_mb_meet``, ``rb_det_chk.c_mb_meet``, ``rb_car_chk.c_mb_meet``,
+  ``rb_car_chk.c_header_all_seeded`` and ``rb_fifo_chk.c_full_push_pop``. The reason for each is
+  an argument, not a run (Coverage).
+- Mutant 16 is killed only by ``lane_last_ticket`` in the simulator, because the lane comparison
+  does not check the clock of a released ticket. Mutant 22 is killed only while
+  ``back_to_back_stall`` holds the write channels, and no unit testbench holds the parity unit's
+  burst information (Mutants).
+- The register block's per-channel event sums hold only because of the event spacing that the
+  design guide derives (Statistics events). ``a_port_room`` and ``a_busy_bound`` check it in
+  every run, but no case drives every port at its peak at once.
+- The scheduler's wait bound is proved at four channels in accepted clocks, with at most two
+  descriptors posted by each other channel during a wait. At 64 channels it is checked in
+  simulation only, where that limit need not hold (Formal proofs).
+- The records proof holds at two channels and small index widths and does not prove progress.
+  By the unit's rule a burst cut by a disable can count in ``DROPPED`` as well as in ``ABORTED``
+  (Formal proofs).
+- ``make formal`` can fail on a heavily loaded machine. At a load average of 20 to 25 on eight
+  cores the scheduler's ``prove`` task ran into the 900 s limit per task.
+- The carrier unit and the register block meet hold only with a second hold repair and a larger
+  buffer budget, and hold buffers are about a third of their cells after layout (Synthesis and
+  layout).
+- The synthesis estimate of the layout misses the full design's clock by 1 ps on the product of
+  the moment count and M4 in the header unit's SNR estimate. The same path has +210 ps once wide
+  nets are buffered, and the header unit meets the clock in its own layout (Synthesis and
+  layout).
+- The layout slack of ``rb_sbuf``, the decoder units other than ``rb_dec_trace`` and
+  ``rb_dec_flight``, and ``rb_rec`` was read from the first path group of the final report only.
+  For every block but ``rb_ing``, ``rb_tim``, ``rb_det``, ``rb_car``, ``rb_hdr``,
+  ``rb_dec_trace`` and ``rb_reg`` the routing of every net rests on the router's log alone
+  (Synthesis and layout).
+- CI misses the half hour that it aims at. The last whole ``.ci/run`` before the builds were
+  shared took 51 minutes on eight cores at a load average of about 8 to 12 (Results).

@@ -398,10 +398,21 @@ def schedule(tasks, jobs, results):
     return results
 
 
-def known_issues():
-    with open("README.rst") as handle:
-        text = handle.read()
-    return text.split("Known issues", 1)[1] if "Known issues" in text else ""
+def known_issues(documents):
+    """The Known issues section of each document, from its heading to the next heading."""
+    underline = re.compile(r"^([-=~^])\1*$")
+    sections = []
+    for document in documents:
+        with open(document) as handle:
+            lines = handle.read().splitlines()
+        for start in range(len(lines) - 1):
+            if lines[start] == "Known issues" and underline.match(lines[start + 1]):
+                end = start + 2
+                while end < len(lines) and not (end + 1 < len(lines) and lines[end].strip()
+                                                and underline.match(lines[end + 1])):
+                    end += 1
+                sections += lines[start + 2:end]
+    return "\n".join(sections)
 
 
 def run(args):
@@ -418,11 +429,11 @@ def run(args):
         return 1
     known = set(args.known.split(",")) - {""} if args.known else set()
 
-    # every known survivor is in the README's known issues
-    issues = known_issues()
-    unlisted = [k for k in sorted(known, key=int) if not re.search(r"\b%s\b" % k, issues)]
+    # every known survivor is named under Known issues
+    issues = known_issues(args.issues.split())
+    unlisted = [k for k in sorted(known, key=int) if not re.search(r"\bmutants?\b[^.]*\b%s\b" % k, issues, re.I)]
     for ident in unlisted:
-        print("known survivor %s is not in the README's known issues" % ident)
+        print("known survivor %s is not under Known issues in %s" % (ident, args.issues))
 
     # generate the top-level cases once, in this tree, from the model
     cases = sorted({r["test"].split(":", 1)[1] for r in rows if r["test"].startswith("case:") and not r.get("waiver")})
@@ -540,6 +551,8 @@ def main():
     p_run.add_argument("--sim-lane", default="", help="simulator command that compiles and runs the lane testbench")
     p_run.add_argument("--jobs", type=int, default=2)
     p_run.add_argument("--known", default="", help="comma-separated ids of known survivors")
+    p_run.add_argument("--issues", required=True,
+                       help="documents whose Known issues section names every known survivor")
     p_run.add_argument("--build-jobs", type=int, default=2)
     p_run.add_argument("--build-timeout", type=int, default=3600)
     p_run.add_argument("--run-timeout", type=int, default=1800)
