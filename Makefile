@@ -100,7 +100,19 @@ TEST_NAMES := $(UNITS:%=%.unit-verilator) $(UNITS:%=%.unit-sim) \
 # Documents whose Known issues section lists every entry of KNOWN_FAIL, COVER_KNOWN and MUTANT_KNOWN
 KNOWN_ISSUE_DOCS := doc/verification.rst
 
-.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab coverage formal formal-runs \
+# steps of make lint and make elab
+LINT_TARGETS := lint-rtl lint-tb
+ELAB_TARGETS := elab-top
+
+# A second block brings its rules in a fragment of its own, read here so that it can extend the
+# lists above before the targets below take them. The fragment appends its steps to LINT_TARGETS
+# and ELAB_TARGETS, its tests to TEST_NAMES and its document to KNOWN_ISSUE_DOCS. Each test is
+# named <name>.<kind> and needs a rule for $(RESULTS)/<name>.<kind>.result that writes PASS or
+# FAIL (run_test below does), so that make test counts it in its closing line. Its known
+# failures join KNOWN_FAIL.
+-include dv/ldpc/ldpc.mk
+
+.PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab elab-top coverage formal formal-runs \
 	mutants mutant-proofs tool-versions tools-present clean FORCE
 
 all: lint test elab
@@ -114,7 +126,7 @@ include tools/signoff.mk
 
 # lint
 
-lint: lint-rtl lint-tb
+lint: $(LINT_TARGETS)
 
 lint-rtl:
 	@echo "lint: design in Verilator"
@@ -138,7 +150,9 @@ lint-tb:
 
 # design check before synthesis
 
-elab:
+elab: $(ELAB_TARGETS)
+
+elab-top:
 	@echo "elab: whole design"
 	$(ELAB_RUN)
 	@echo "elab: passed"
