@@ -91,8 +91,9 @@ Result. After the last iteration:
 - ``FLIPS`` is the count of v < n with d_v ≠ h_v.
 - The information bits are d_0 to d_(k−1).
 
-A table error (interface specification, Codes) gives the table error status. The model checks
-the table before it decodes, and the core finds every illegal entry during the first iteration,
+A table error (interface specification, Codes) gives the table error status. The core's result
+then has the table error bit set and its flips, iterations and parity fields 0, and the output
+unit reads no information beat of it. The model checks the table before it decodes, and the core finds every illegal entry during the first iteration,
 because that iteration reads every entry of the profile's layers.
 
 Reference packets. The test generators scale LLRs to 2·y/σ² × 4, rounded to the nearest integer
