@@ -45,10 +45,21 @@ module rb_ldpc_table_chk #(
     wire leave = st_depart && st_prof == p;
     wire locked = in_pool[p] != 0 || prof_enable[p];
 
+    wire [LDPC_PAR_W-1:0] params = prof_params[p*LDPC_PAR_W+:LDPC_PAR_W];
+    logic [LDPC_PAR_W-1:0] params_q;
+    logic locked_q;
+
     // count the profile's packets from header to status beat
     always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) in_pool[p] <= 0;
-      else in_pool[p] <= in_pool[p] + int'(enter) - int'(leave);
+      if (!rst_n) begin
+        in_pool[p] <= 0;
+        locked_q   <= 1'b0;
+        params_q   <= '0;
+      end else begin
+        in_pool[p] <= in_pool[p] + int'(enter) - int'(leave);
+        locked_q   <= locked;
+        params_q   <= params;
+      end
     end
 
     a_no_underflow :
@@ -60,8 +71,7 @@ module rb_ldpc_table_chk #(
     else $error("%m: profile %0d busy %0d with %0d packets in the pool", p, prof_busy[p], in_pool[p]);
 
     a_params_locked :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(locked) |->
-      $stable(prof_params[p*LDPC_PAR_W+:LDPC_PAR_W]))
+    assert property (@(posedge clk) disable iff (!rst_n) locked_q |-> params == params_q)
     else $error("%m: parameters of profile %0d changed while busy or enabled", p);
   end
 
