@@ -178,3 +178,137 @@ The table unit takes ``hdr_accept`` and ``hdr_prof`` from the input and ``st_dep
 parameters of the eight profiles. The register unit passes profile and table accesses to it as a
 request with address, write flag and data, and it answers with a done pulse, read data and an
 error flag.
+
+Units
+-----
+
+Reset and top level
+~~~~~~~~~~~~~~~~~~~
+
+``rb_ldpc`` releases ``rst_n`` through ``rb_rst_sync``, and the synchronized reset clears every
+control register of the pool units, the order queue and the cores. The order queue is an
+``rb_fifo`` of ``QUEUE_DEPTH`` entries. The cores are ``CORES`` instances of ``rb_ldpc_core`` in a
+generate loop, and their loading, result and table buses are flat vectors with one slice per core.
+``ld_col``, ``ld_data``, ``ld_params`` and ``res_beat`` are shared by all cores, because only the
+core selected by its own ``ld_we``, ``ld_start`` or ``res_rd`` samples them. In reset
+``s_axis_tready`` is low because ``CTRL.ENABLE`` is 0, ``m_axis_tvalid`` is low because the output
+buffer is empty, and ``pready`` and ``irq`` come from cleared registers.
+
+Input and dispatch
+~~~~~~~~~~~~~~~~~~
+
+The input unit has a packet state machine with three states. In the header state it accepts a
+header beat when ``CTRL.ENABLE`` is set, the order queue is not full and some core has
+``ld_free`` high and is not held. A core is held from the first LLR beat of the packet loading
+into it until the clock of its ``ld_start``, because its ``ld_free`` is still high until the clock
+after ``ld_start``. The header picks the lowest-numbered free core. In the same clock the unit
+latches the tag, the profile number and the profile's parameters (``LDPC_PAR_*``), and signals
+``hdr_accept`` to the table unit and to the ``STAT_PKT_IN`` counter. A header for a disabled
+profile goes to the drain state, and a header for an enabled one goes to the load state.
+
+In the load state the unit counts LLR beats against ⌈nb·Z/16⌉ and checks ``tlast``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - outcome
+   * - ``tlast`` before the last beat
+     - order queue entry with code 1, filling abandoned, back to the header state
+   * - the last beat, with ``tlast``
+     - order queue entry with code 0, the core and k, back to the header state
+   * - the last beat, without ``tlast``
+     - filling abandoned, drain state with code 2
+   * - any beat in the drain state with ``tlast``
+     - order queue entry with the drain code (2, or 3 for a disabled profile)
+
+A header beat with ``tlast`` pushes its entry at once, with code 3 for a disabled profile and
+code 1 otherwise. Every order queue push is therefore the clock of a ``tlast`` beat. Entries with
+a nonzero code carry core 0 and k = 0.
+
+Repacking uses an accumulator of 80 bytes (Z_max plus one beat) and a fill count. Each LLR beat
+is placed behind the bytes already held. When the fill count reaches Z, the first Z bytes are
+written as the next column in the following clock (``ld_we``, ``ld_col``, with the bytes at Z and
+above cleared), and the rest of the accumulator moves down by Z bytes. After a column is written
+fewer than 16 bytes remain, so a beat never waits for Z of 16 and above. For Z below 16 a beat can
+complete a second column. The unit then holds ``s_axis_tready`` low for one clock, writes the
+second column, and takes the next beat. The bytes that follow the last column (padding of the last
+beat) are dropped when column nb − 1 is written. The filling state (core, column count and
+parameters) is separate from the packet state, so the last one or two columns of a packet are
+written while the next header is accepted. ``ld_start`` follows in the clock after column nb − 1
+when the packet ended with the right length, with ``ld_params`` held in a register of its own.
+
+Code table and profiles
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each profile has its ``PROF_CFG``, ``PROF_DEC`` and ``PROF_CTRL`` fields in registers and a busy
+count, which rises with ``hdr_accept`` and falls with ``st_depart`` for its profile and holds when
+both come in one clock. The count is at most ``QUEUE_DEPTH`` + 1 (every order queue entry and the
+packet that is loading). ``PROF_BUSY`` shows the counts that are not zero.
+
+Each core has its own copy of the block lists, a one-port RAM of 2,048 entries of 12 bits
+(``rb_ram_1p``, on the 2048x39 macro), addressed by {profile, entry}. The core's request is
+granted in every clock in which the register port does not take the copy. A table write that is
+accepted takes every copy for one clock, and a table read takes copy 0 for one clock.
+
+The register unit sends a profile or table access as a one-clock request. The table unit decides
+it in that clock and answers in the next one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - refused with ``pslverr`` when
+   * - write ``PROF_CFG[p]``
+     - profile p is enabled or busy, or a field is outside the specification's limits
+   * - write ``PROF_DEC[p]``
+     - profile p is enabled or busy, or ``ITER`` is outside 1 to 32
+   * - write ``TABLE[p][e]``
+     - profile p is enabled or busy
+   * - write ``PROF_CTRL[p]``, any read
+     - never
+
+The busy counts and enables that a write is checked against are those from before the clock of
+the request, so a header accepted in that clock sees the profile as it was.
+
+Output
+~~~~~~
+
+The output unit issues at most one beat a clock into a registered stage and from there into a
+four-beat buffer (``rb_fifo``) that drives ``m_axis``. It issues only while the buffer and the
+stage together hold fewer than four beats, so it never looks at ``m_axis_tready`` and still sends
+one beat a clock while ``m_axis_tready`` stays high.
+
+For the order queue head the unit issues the status beat when the entry has a nonzero code, or
+when the entry's core has ``res_valid`` high. The status beat is formed from the entry and, for a
+core entry, from that core's ``res_status``. A core entry with the table error bit gives a status
+beat with code 4 and its core, and the core is released with ``res_done`` in the next clock. Any
+other core entry is followed by its information reads, one a clock with ``res_rd`` and
+``res_beat``, and the core's ``res_data`` enters the buffer in the clock after the read. The bits
+at k and above of the last beat are cleared here. ``res_done`` follows in the clock after the last
+read. The order queue is popped when the last beat of the packet is issued.
+
+A core changes ``res_valid`` and ``res_status`` in the clock after ``res_done``, so the next entry
+of the same core waits one clock after its predecessor's ``res_done``. Entries of the other core
+or with an error code do not wait.
+
+When a status beat leaves ``m_axis``, the unit signals ``st_depart`` with its profile, error code,
+parity and iterations. The table unit lowers the busy count, and the register unit counts the
+statistic and sets the interrupt cause.
+
+Registers
+~~~~~~~~~
+
+The register unit starts an access in the first clock in which ``psel`` is high and no answer is
+pending. That clock is normally the setup phase. A pool register is decided at once, a write takes
+effect at the end of that clock, and ``pready`` rises in the access phase, with no wait state.
+A profile or table access goes to the table unit and completes two clocks later, with two wait
+states. A setup phase lost to the reset release is started in the access phase and costs one more
+clock. Unmapped and unaligned addresses and writes to read-only registers answer ``pslverr`` and
+read 0.
+
+``STATUS.IDLE`` is set when the input unit is in its header state with no column or start pending,
+the order queue and the output unit are empty, and no core has ``busy_o`` high.
+``STATUS.CORE_BUSY`` shows ``busy_o`` of each core and ``STATUS.QUEUE`` the order queue count.
+Interrupt events set ``IRQ_STATUS`` after the W1C clear of the same clock, and the statistics are
+cleared by ``STAT_CLEAR`` before the event of the same clock is added.
