@@ -1,0 +1,12 @@
+`verilator_config
+
+// The testbench models keep one consistent state between their tasks and their clocked
+// processes, so they update counters and queues at once inside clocked blocks.
+lint_off -rule BLKSEQ -file "*dv/ldpc/tb/*.sv"
+
+// Testbench settings carry a default in their declaration and are changed by plusargs or the case.
+lint_off -rule PROCASSINIT -file "*dv/ldpc/tb/*.sv"
+
+// The LDPC testbenches take only the parsing and random helpers of the demodulator's testbench
+// package.
+lint_off -rule UNUSEDPARAM -file "*dv/tb/rb_tb_pkg.sv"

@@ -1,0 +1,78 @@
+// LDPC testbench helpers
+package rb_ldpc_tb_pkg;
+
+  localparam int HalfPeriodPs = 1389;
+  localparam int ResetClocks = 20;
+  localparam int WideBits = 512;
+
+  typedef bit [WideBits-1:0] wide_t;
+
+  // a line of a case file that is neither blank nor a comment
+  typedef struct {
+    int    number;
+    string text;
+  } case_line_t;
+
+  // Read the lines of a case file that carry something; false when it cannot be opened.
+  function automatic bit read_case_file(input string path, ref case_line_t lines[$]);
+    int fd;
+    int number;
+    string text;
+    lines.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open %s", path);
+      return 0;
+    end
+    number = 0;
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      number++;
+      if (!rb_tb_pkg::is_blank_or_comment(text)) lines.push_back('{number, text});
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // Parse a hex word of exactly the given digit count, at most 128; returns 0 on anything else.
+  function automatic bit parse_hex_digits(input string word, input int digits, output wide_t value);
+    value = '0;
+    if (digits < 1 || digits > WideBits / 4 || word.len() != digits) return 0;
+    for (int i = 0; i < word.len(); i++) begin
+      byte c;
+      bit [3:0] nibble;
+      c = word.getc(i);
+      if (c >= "0" && c <= "9") nibble = 4'(int'(c) - 48);
+      else if (c >= "a" && c <= "f") nibble = 4'(int'(c) - 87);
+      else if (c >= "A" && c <= "F") nibble = 4'(int'(c) - 55);
+      else return 0;
+      value = {value[WideBits-5:0], nibble};
+    end
+    return 1;
+  endfunction
+
+  // Parse a beat of 32 digits or a word of 8.
+  function automatic bit parse_beat(input string word, output bit [127:0] value);
+    wide_t wide;
+    bit ok;
+    ok = parse_hex_digits(word, 32, wide);
+    value = wide[127:0];
+    return ok && wide[WideBits-1:128] == 0;
+  endfunction
+
+  function automatic bit parse_word(input string word, output bit [31:0] value);
+    wide_t wide;
+    bit ok;
+    ok = parse_hex_digits(word, 8, wide);
+    value = wide[31:0];
+    return ok && wide[WideBits-1:32] == 0;
+  endfunction
+
+  // Parse a decimal word within [low, high].
+  function automatic bit parse_range(input string word, input longint low, input longint high,
+                                     output longint value);
+    return rb_tb_pkg::parse_dec(word, value) && value >= low && value <= high;
+  endfunction
+
+endpackage
