@@ -1,0 +1,99 @@
+// LDPC AXI4-Stream packet source
+module rb_ldpc_axis_src
+  import rb_tb_pkg::split_words;
+  import rb_ldpc_tb_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    output logic         tvalid,
+    input  logic         tready,
+    output logic [127:0] tdata,
+    output logic         tlast
+);
+
+  // in.txt, one entry per beat
+  bit          beat_last   [$];
+  bit  [127:0] beat_data   [$];
+
+  int unsigned random_state = 1;
+  int          idle_percent = 0;
+  int          errors = 0;
+  int          beats_sent = 0;
+  int          packets_sent = 0;
+  longint      first_offered = -1;
+  longint      clock = 0;
+
+  initial begin
+    tvalid = 1'b0;
+    tdata  = '0;
+    tlast  = 1'b0;
+  end
+
+  always @(posedge clk) clock <= clock + 1;
+
+  function automatic void fail(input string text);
+    $display("ERROR: source: %s", text);
+    errors++;
+  endfunction
+
+  // Read in.txt; any line that is not a beat is an error.
+  task automatic load(input string path, output bit ok);
+    case_line_t lines[$];
+    string words[$];
+    ok = read_case_file(path, lines);
+    if (!ok) errors++;
+    foreach (lines[n]) begin
+      longint last;
+      bit [127:0] data;
+      split_words(lines[n].text, words);
+      if (words.size() != 2 || !parse_range(words[0], 0, 1, last) ||
+          !parse_beat(words[1], data)) begin
+        fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
+        ok = 0;
+        break;
+      end
+      beat_last.push_back(last != 0);
+      beat_data.push_back(data);
+    end
+    if (ok && beat_data.size() == 0) begin
+      fail($sformatf("%s holds no beat", path));
+      ok = 0;
+    end
+    $display("source: %0d beats from %s", beat_data.size(), path);
+  endtask
+
+  // Offer every beat in turn and hold it until taken. Within a packet a beat may wait one clock
+  // at most.
+  task automatic play();
+    bit header;
+    header = 1;
+    while (rst_n !== 1'b1) @(posedge clk);
+    foreach (beat_data[n]) begin
+      int stalls;
+      random_state = rb_tb_pkg::next_random(random_state);
+      if (int'(random_state % 100) < idle_percent) begin
+        tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      tvalid <= 1'b1;
+      tdata  <= beat_data[n];
+      tlast  <= beat_last[n];
+      if (first_offered < 0) first_offered = clock;
+      stalls = -1;
+      do begin
+        @(posedge clk);
+        stalls++;
+      end while (tready !== 1'b1);
+      if (!header && stalls > 1) begin
+        fail($sformatf("beat %0d inside a packet waited %0d clocks for tready", n, stalls));
+      end
+      beats_sent++;
+      header = beat_last[n];
+      if (beat_last[n]) packets_sent++;
+    end
+    tvalid <= 1'b0;
+    tlast  <= 1'b0;
+    $display("source: %0d beats, %0d packets sent at clock %0d", beats_sent, packets_sent, clock);
+  endtask
+
+endmodule

@@ -1,0 +1,282 @@
+// LDPC decoder pool testbench
+module rb_ldpc_tb;
+  import rb_tb_pkg::split_words;
+  import rb_ldpc_tb_pkg::*;
+
+  `include "rb_ldpc_defs.vh"
+  `include "rb_ldpc_regs.vh"
+
+  localparam int MaxErrors = 40;
+
+  logic           clk;
+  logic           rst_n;
+  longint         cycle;
+
+  // streams
+  logic           s_axis_tvalid;
+  logic           s_axis_tready;
+  logic   [127:0] s_axis_tdata;
+  logic           s_axis_tlast;
+  logic           m_axis_tvalid;
+  logic           m_axis_tready;
+  logic   [127:0] m_axis_tdata;
+  logic           m_axis_tlast;
+
+  // APB and interrupt
+  logic   [ 13:0] paddr;
+  logic           psel;
+  logic           penable;
+  logic           pwrite;
+  logic   [ 31:0] pwdata;
+  logic   [ 31:0] prdata;
+  logic           pready;
+  logic           pslverr;
+  logic           irq;
+
+  // case and settings
+  string          case_dir;
+  int             seed;
+  int             out_busy = 0;
+  int             in_idle = 0;
+  longint         out_hold = 0;
+  longint         watchdog_clocks = 0;
+  int             tb_errors = 0;
+  bit             finished = 0;
+  bit             in_reset = 1;
+
+  rb_ldpc #(
+      .CORES      (2),
+      .QUEUE_DEPTH(8)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq)
+  );
+
+  rb_ldpc_axis_src u_src (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata (s_axis_tdata),
+      .tlast (s_axis_tlast)
+  );
+
+  rb_ldpc_axis_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tlast (m_axis_tlast)
+  );
+
+  rb_ldpc_apb_master u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  // clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #(HalfPeriodPs) clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int total_errors();
+    return tb_errors + u_src.errors + u_sink.errors + u_apb.errors;
+  endfunction
+
+  function automatic void fail(input string text);
+    $display("ERROR: tb: clock %0d: %s", cycle, text);
+    tb_errors++;
+  endfunction
+
+  // End the run with its verdict.
+  task automatic finish_run();
+    if (finished) return;
+    finished = 1;
+    $display("tb: errors: testbench %0d, source %0d, sink %0d, APB %0d", tb_errors, u_src.errors,
+             u_sink.errors, u_apb.errors);
+    $display("tb: %0d packets sent, %0d packets and %0d beats checked, %0d clocks",
+             u_src.packets_sent, u_sink.packets_checked, u_sink.beats_checked, cycle);
+    if (total_errors() == 0 && u_sink.packets_checked > 0 && u_sink.done()) begin
+      $display("PASS rb_ldpc_tb %s", case_dir);
+      $finish;
+    end else begin
+      if (total_errors() == 0) fail("not every expected beat was checked");
+      $fatal(1, "FAIL rb_ldpc_tb %s: %0d errors", case_dir, total_errors());
+    end
+  endtask
+
+  // Read tb.txt; an unknown key or a bad value is an error.
+  task automatic load_settings(input string path, output bit ok);
+    case_line_t lines[$];
+    string words[$];
+    ok = read_case_file(path, lines);
+    if (!ok) tb_errors++;
+    foreach (lines[n]) begin
+      longint value;
+      bit good;
+      split_words(lines[n].text, words);
+      good = words.size() == 2 && parse_range(words[1], 0, 64'd1 << 40, value);
+      if (good) begin
+        case (words[0])
+          "out_busy": begin
+            good = value <= 99;
+            out_busy = int'(value);
+          end
+          "in_idle": begin
+            good = value <= 100;
+            in_idle = int'(value);
+          end
+          "out_hold": out_hold = value;
+          "watchdog": watchdog_clocks = value;
+          default: good = 0;
+        endcase
+      end
+      if (!good) begin
+        fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
+        ok = 0;
+      end
+    end
+  endtask
+
+  // Ports during reset, and known control outputs after it.
+  always @(posedge clk) begin
+    if (rst_n === 1'b0 && !in_reset) in_reset = 1;
+    if (rst_n === 1'b0 && {s_axis_tready, pready, irq} !== 3'b000) begin
+      fail($sformatf("in reset: s_axis_tready %b pready %b irq %b", s_axis_tready, pready, irq));
+    end
+    if (rst_n === 1'b1 && !in_reset && $isunknown({s_axis_tready, m_axis_tvalid, pready, irq})) begin
+      fail($sformatf("control output unknown: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
+                     s_axis_tready, m_axis_tvalid, pready, irq));
+    end
+    if (rst_n === 1'b1) in_reset = 0;
+  end
+
+  // Stop a hung run or one past the error limit, and report progress.
+  always @(posedge clk) begin
+    if (watchdog_clocks > 0 && cycle >= watchdog_clocks) begin
+      fail($sformatf("watchdog expired: %0d beats sent, %0d of %0d beats checked", u_src.beats_sent,
+                     u_sink.beats_checked, u_sink.expected_data.size()));
+      finish_run();
+    end
+    if (total_errors() >= MaxErrors) begin
+      $display("ERROR: tb: stopping after %0d errors", total_errors());
+      finish_run();
+    end
+    if (cycle > 0 && cycle % 100000 == 0) begin
+      $display("tb: clock %0d, %0d packets sent, %0d checked", cycle, u_src.packets_sent,
+               u_sink.packets_checked);
+    end
+  end
+
+  // irq must equal the OR of the enabled causes.
+  task automatic check_irq();
+    bit [31:0] causes;
+    bit [31:0] enables;
+    bit error;
+    u_apb.transfer(1'b0, LDPC_REG_IRQ_STATUS, 32'h0, causes, error);
+    if (error) fail("IRQ_STATUS read failed");
+    u_apb.transfer(1'b0, LDPC_REG_IRQ_ENABLE, 32'h0, enables, error);
+    if (error) fail("IRQ_ENABLE read failed");
+    @(posedge clk);
+    if (irq !== |(causes[LDPC_IRQ_W-1:0] & enables[LDPC_IRQ_W-1:0])) begin
+      fail($sformatf("irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h", irq, causes, enables));
+    end
+    $display("tb: IRQ_STATUS 0x%08h, IRQ_ENABLE 0x%08h, irq %b", causes, enables, irq);
+  endtask
+
+  // Main sequence
+  initial begin
+    bit ok;
+    bit all_ok;
+
+    // Give the reset a falling edge before the first clock edge.
+    rst_n = 1'b1;
+    #(HalfPeriodPs / 2) rst_n = 1'b0;
+
+    // Read the plusargs and the case.
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      fail("no +case=<folder>");
+      finish_run();
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    all_ok = 1;
+    load_settings({case_dir, "/tb.txt"}, ok);
+    all_ok &= ok;
+    u_src.load({case_dir, "/in.txt"}, ok);
+    all_ok &= ok;
+    u_sink.load({case_dir, "/out.txt"}, ok);
+    all_ok &= ok;
+    if (!all_ok) begin
+      fail("the case cannot be loaded");
+      finish_run();
+    end
+    u_src.random_state = $unsigned(seed) * 32'd2654435761 + 32'd1;
+    u_sink.random_state = $unsigned(seed) * 32'd2246822519 + 32'd2;
+    u_src.idle_percent = in_idle;
+    u_sink.busy_percent = out_busy;
+    u_sink.hold_clocks = out_hold;
+    if (watchdog_clocks == 0) begin
+      watchdog_clocks = 200000 + out_hold + 2000 * longint'(u_src.beat_data.size());
+    end
+    $display("tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, watchdog %0d clocks",
+             case_dir, seed, out_busy, in_idle, out_hold, watchdog_clocks);
+
+    // Release reset between clock edges and start the register setup in the first clock.
+    repeat (ResetClocks) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("tb: reset released at clock %0d", cycle);
+    u_apb.run_file({case_dir, "/apb.txt"}, ok);
+    if (!ok) fail("apb.txt failed");
+    $display("tb: register setup done at clock %0d", cycle);
+
+    // Play the input while the sink checks the output.
+    u_sink.hold_from = u_sink.clock;
+    u_sink.enabled = 1;
+    fork
+      u_src.play();
+      wait (u_sink.done());
+    join
+    $display("tb: last output beat checked at clock %0d", cycle);
+
+    // Wait for an idle pool, then run the final checks.
+    u_apb.poll(LDPC_REG_STATUS, 32'h1 << LDPC_STATUS_IDLE, 32'h1 << LDPC_STATUS_IDLE);
+    $display("tb: pool idle at clock %0d", cycle);
+    u_apb.run_file({case_dir, "/final.txt"}, ok);
+    if (!ok) fail("final.txt failed");
+    check_irq();
+    repeat (16) @(posedge clk);
+    finish_run();
+  end
+
+endmodule
