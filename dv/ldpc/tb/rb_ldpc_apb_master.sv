@@ -23,6 +23,7 @@ module rb_ldpc_apb_master
   int  poll_interval = 8;
   int  errors = 0;
   int  transfers = 0;
+  time last_end = 0;
 
   initial begin
     paddr   = '0;
@@ -44,6 +45,10 @@ module rb_ldpc_apb_master
     int limit;
     limit = (transfers == 0) ? first_ready_limit : ready_limit;
     while (rst_n !== 1'b1) @(posedge clk);
+
+    // Leave an idle clock after the previous transfer. Verilator can commit two nonblocking
+    // writes of one signal in one time step out of order when they come from different calls.
+    if (last_end == $time) @(posedge clk);
 
     // setup phase
     psel    <= 1'b1;
@@ -74,6 +79,7 @@ module rb_ldpc_apb_master
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
+    last_end = $time;
     transfers++;
   endtask
 

@@ -24,6 +24,7 @@ module rb_ldpc_axis_sink
   int          errors = 0;
   int          beats_checked = 0;
   int          packets_checked = 0;
+  int          packet_beat = 0;
   longint      clock = 0;
 
   // the beat offered in the previous clock and not taken
@@ -90,11 +91,13 @@ module rb_ldpc_axis_sink
         end else if ((tdata & expected_mask[n]) !== expected_data[n] ||
                      tlast !== expected_last[n]) begin
           fail($sformatf("packet %0d beat %0d: 0x%032h last %b, expected 0x%032h last %b under 0x%032h",
-                         packets_checked, n, tdata, tlast, expected_data[n], expected_last[n],
+                         packets_checked, packet_beat, tdata, tlast, expected_data[n], expected_last[n],
                          expected_mask[n]));
         end
         beats_checked++;
+        packet_beat++;
         if (tlast === 1'b1) begin
+          packet_beat = 0;
           packets_checked++;
           $display("sink: packet %0d checked at clock %0d, status 0x%032h", packets_checked - 1,
                    clock, expected_data[n]);

@@ -265,7 +265,7 @@ module rb_ldpc_tb;
     u_sink.enabled = 1;
     fork
       u_src.play();
-      wait (u_sink.done());
+      while (!u_sink.done()) @(posedge clk);
     join
     $display("tb: last output beat checked at clock %0d", cycle);
 
