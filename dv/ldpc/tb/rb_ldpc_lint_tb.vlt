@@ -10,3 +10,7 @@ lint_off -rule PROCASSINIT -file "*dv/ldpc/tb/*.sv"
 // The LDPC testbenches take only the parsing and random helpers of the demodulator's testbench
 // package.
 lint_off -rule UNUSEDPARAM -file "*dv/tb/rb_tb_pkg.sv"
+
+// The sink and the testbench sample the reset in their clocked checks, and the block takes the
+// same net as its asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*dv/ldpc/tb/rb_ldpc_tb.sv"
