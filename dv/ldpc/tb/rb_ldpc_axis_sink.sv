@@ -75,10 +75,8 @@ module rb_ldpc_axis_sink
   always @(posedge clk) begin
     clock <= clock + 1;
     if (!rst_n) begin
-      if (tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
       offered = 0;
     end else begin
-      if ($isunknown(tvalid)) fail("m_axis_tvalid unknown");
       if (offered && (tvalid !== 1'b1 || tdata !== offered_data || tlast !== offered_last)) begin
         fail("beat withdrawn or changed before it was taken");
       end

@@ -42,7 +42,7 @@ module rb_ldpc_tb;
   longint         watchdog_clocks = 0;
   int             tb_errors = 0;
   bit             finished = 0;
-  bit             in_reset = 1;
+  int             reset_edges = 0;
 
   rb_ldpc #(
       .CORES      (2),
@@ -168,17 +168,20 @@ module rb_ldpc_tb;
     end
   endtask
 
-  // Ports during reset, and known control outputs after it.
+  // Check the ports in reset from its second clock edge, and known control outputs after it. A
+  // synchronized reset that starts low from a random initial value has no falling edge in
+  // simulation, so the flops behind it take their reset at the first clock edge.
   always @(posedge clk) begin
-    if (rst_n === 1'b0 && !in_reset) in_reset = 1;
-    if (rst_n === 1'b0 && {s_axis_tready, pready, irq} !== 3'b000) begin
-      fail($sformatf("in reset: s_axis_tready %b pready %b irq %b", s_axis_tready, pready, irq));
-    end
-    if (rst_n === 1'b1 && !in_reset && $isunknown({s_axis_tready, m_axis_tvalid, pready, irq})) begin
+    if (rst_n === 1'b0) begin
+      if (reset_edges > 0 && {s_axis_tready, m_axis_tvalid, pready, irq} !== 4'b0000) begin
+        fail($sformatf("in reset: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
+                       s_axis_tready, m_axis_tvalid, pready, irq));
+      end
+      reset_edges++;
+    end else if (reset_edges > 0 && $isunknown({s_axis_tready, m_axis_tvalid, pready, irq})) begin
       fail($sformatf("control output unknown: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
                      s_axis_tready, m_axis_tvalid, pready, irq));
     end
-    if (rst_n === 1'b1) in_reset = 0;
   end
 
   // Stop a hung run or one past the error limit, and report progress.
