@@ -196,10 +196,15 @@ def main():
     parser.add_argument("--latency", type=int, default=10,
                         help="core latency P from a layer's last read to its first write-back")
     parser.add_argument("--words", type=int, default=20, help="random codewords to check")
+    parser.add_argument("--codes", default=os.path.join(ROOT, "dv", "tests", "cases", "ldpc",
+                                                        "codes"), help="code file folder")
+    parser.add_argument("--header", default=os.path.join(ROOT, "sw", "rb_ldpc_codes.h"),
+                        help="C header")
     args = parser.parse_args()
 
     rng = np.random.default_rng(SEED)
-    folder = os.path.join(ROOT, "dv", "tests", "cases", "ldpc", "codes")
+    word_rng = np.random.default_rng(SEED + 1)
+    folder = args.codes
     os.makedirs(folder, exist_ok=True)
     codes = []
     failed = False
@@ -223,12 +228,12 @@ def main():
         encoder = ldpccode.Encoder(code)
         bad = 0
         for _ in range(args.words):
-            word = encoder.encode(rng.integers(0, 2, code.k, dtype=np.uint8))
+            word = encoder.encode(word_rng.integers(0, 2, code.k, dtype=np.uint8))
             bad += not code.check(word)
         print("  encoder %s: %d of %d words fail H c = 0" % (encoder.method, bad, args.words))
         failed |= bad > 0 or encoder.method != "dual-diagonal"
 
-    write_header(os.path.join(ROOT, "sw", "rb_ldpc_codes.h"), codes)
+    write_header(args.header, codes)
     if failed:
         print("FAIL gen_ldpc_codes")
         return 1

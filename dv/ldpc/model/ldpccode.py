@@ -199,10 +199,10 @@ def _rref(matrix):
 class Encoder:
     """Systematic encoder: dual-diagonal back-substitution, else GF(2) elimination."""
 
-    def __init__(self, code):
+    def __init__(self, code, elimination=False):
         self.code = code
         self.method = None
-        self._dual = self._find_dual_diagonal()
+        self._dual = None if elimination else self._find_dual_diagonal()
         if self._dual is not None:
             self.method = "dual-diagonal"
             return
