@@ -10,3 +10,12 @@ $(RESULTS)/ldpc_model.ldpc-selftest.result: FORCE
 	$(call run_test,ldpc_model.ldpc-selftest,$(PYTHON) $(LDPC_MODEL_DIR)/selftest.py,ldpc_model)
 
 ldpc_model.ldpc-selftest: $(RESULTS)/ldpc_model.ldpc-selftest.result
+
+.PHONY: ldpc-model-fer ldpc-codes
+
+# Frame error rates of the floating-point and bit-true decoders, about 15 minutes
+ldpc-model-fer:
+	$(PYTHON) $(LDPC_MODEL_DIR)/baseline.py r12_n2048 r34_n2048
+
+ldpc-codes:
+	$(PYTHON) scripts/gen_ldpc_codes.py
