@@ -34,6 +34,7 @@ module rb_ldpc_core_fetch (
   // request
   reg                     req_q;
   reg  [LDPC_ENTRY_W-1:0] addr_q;
+  reg  [ LDPC_PROF_W-1:0] prof_q;
   reg                     stale_q;
   reg  [  LDPC_ENTRY_W:0] next_q;
   reg                     more_q;
@@ -71,16 +72,19 @@ module rb_ldpc_core_fetch (
       (committed <= LAST_FREE) && !pass_end && !fe_flush_i && !fe_start_i &&
       !(push && entry_err);
 
-  // hold a request until granted
+  // Hold a request, with its profile, until granted. A stale request can outlive its
+  // codeword, and the next one may name another profile.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q   <= 1'b0;
       addr_q  <= {LDPC_ENTRY_W{1'b0}};
+      prof_q  <= {LDPC_PROF_W{1'b0}};
       stale_q <= 1'b0;
     end else begin
       if (launch) begin
         req_q   <= 1'b1;
         addr_q  <= next_q[LDPC_ENTRY_W-1:0];
+        prof_q  <= fe_prof_i;
         stale_q <= 1'b0;
       end else if (grant) begin
         req_q <= 1'b0;
@@ -167,7 +171,7 @@ module rb_ldpc_core_fetch (
   wire [ITEM_W-1:0] head = item_q[read_q];
 
   assign tbl_req_o  = req_q;
-  assign tbl_addr_o = {fe_prof_i, addr_q};
+  assign tbl_addr_o = {prof_q, addr_q};
   assign fe_valid_o = count_q != 0;
   assign fe_col_o   = head[0+:LDPC_COL_W];
   assign fe_shift_o = head[LDPC_COL_W+:LDPC_SHIFT_W];
