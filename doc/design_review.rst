@@ -194,3 +194,68 @@ verification document's known issues.
      - A sample whose rails both lie within the hold level (``AGC`` bits 31:24, reset 0, so exact
        zeros) leaves the gain unchanged (interface specification, Receiver parameters, AGC).
      - ``silence`` and ``lane_agc_hold``.
+
+LDPC decoder pool
+-----------------
+
+The plan of the LDPC decoder pool was reviewed in the same way, by a reviewer who had only the
+requirements and the plan, and fixed as the table says. The pool's tests are described in the
+rb_ldpc verification document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L1
+     - While layers overlap, one clock reads a column for layer L + 1 and writes one back for
+       layer L. A posterior memory of 16,384 bits on a one-port macro gives every block two
+       clocks, 220 to 260 of the 288 allowed per iteration before any stall, and the differences
+       held from read to write-back have no buffer at all.
+     - high
+     - Posterior memories and a difference buffer, both one-read-one-write, listed with their
+       sizes.
+     - The throughput run at the target rate with core occupancy printed. Not built yet.
+   * - L2
+     - Layers {0,1,2,3}, {4,5,6,7}, {0,8,9,10}: a check of the next layer against the current
+       one only lets the third layer read column 0 five clocks before the first layer writes it
+       back, so the result differs from sequential layers. A 2-block layer after a 4-block one
+       also gives two write-backs in one clock.
+     - high
+     - A pending bit per block column, set at read and cleared at write-back, that stalls or
+       bypasses any later read. Write-backs one block a clock in layer order. A duplicate column
+       is caught by a per-layer mask first, or it would stall on itself.
+     - ``ldpc_core_shared``, ``ldpc_core_full_layer``, ``ldpc_core_short_after_long`` and
+       ``ldpc_core_dup``, every bit against the model, in the core testbench.
+   * - L3
+     - The dual-diagonal reference codes share a parity column between every two consecutive
+       layers. In ascending column order a layer costs about P + b + 1 ≈ 18.5 clocks, 296 per
+       iteration, and the exact parity flag needs a syndrome pass of about 130 clocks more:
+       about 477 to 503 Mbit/s against 512.
+     - high
+     - The reference tables place a shared column early in the writing layer and late in the
+       reading layer. The syndrome pass is budgeted. The core count may rise to three if two miss
+       the target.
+     - The throughput run at 512 Mbit/s, iteration limit 10, early termination off, rates 1/2
+       and 3/4, with clocks per iteration and core occupancy printed. Not built yet.
+   * - L4
+     - A packet of profile 3 is still loading when software disables the profile, reads busy as
+       0, rewrites it with another Z and enables it again. The packet then fails its length check
+       or decodes with the new table on LLRs packed for the old Z, a wrong codeword with no error
+       code.
+     - medium
+     - A profile is busy from the acceptance of its header beat to the departure of its status
+       beat. The enable is sampled once at the header, and the profile's parameters are latched
+       with the packet.
+     - The rewrite of one profile while its packets load and decode and others run, every
+       output checked against the model. Not built yet.
+   * - L5
+     - nb = 32, mb = 2, Z = 64 is legal and gives k = 1,920 bits, but an output buffer slot held
+       1,792 bits, so the last beat is lost or overwrites the other slot.
+     - medium
+     - Output buffer slots of 1,920 bits.
+     - ``ldpc_core_mb2``, all 15 information beats of every codeword checked.

@@ -1,0 +1,256 @@
+rb_ldpc verification
+====================
+
+The decoder pool is verified against the rb_ldpc interface specification and the Decoding
+arithmetic section of the LDPC design guide. A Python bit-true model, written from those two
+documents, generates every case: the code tables, the packets or codewords and every expected
+output bit. Two module-based SystemVerilog testbenches play the cases. The core testbench drives
+one ``rb_ldpc_core`` at its unit interface, so that the hardest unit is checked codeword by
+codeword with every stall the pool can cause. The pool testbench drives ``rb_ldpc`` at its ports
+as an integrator would. Every case runs in Verilator and in the simulator.
+
+Core testbench
+--------------
+
+The top module is ``rb_ldpc_core_tb`` in ``dv/ldpc/tb/rb_ldpc_core_tb.sv``. It reads
+``core.txt`` from the case folder and plays the three parts of the core's interface (LDPC design
+guide, Unit interfaces) as the pool's units would.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interface
+     - what the testbench does
+   * - table copy
+     - holds a 2,048-entry copy filled from the case's ``T`` lines, with every other entry set to
+       random values as the table RAM is after reset. It drives ``tbl_gnt_i`` at random in each
+       clock, high in 70% of clocks by default, to play the register port's accesses. The entry
+       at ``tbl_addr_o`` arrives on ``tbl_data_i`` in the clock after a granted request, and
+       ``tbl_data_i`` carries random values in every other clock.
+   * - loading
+     - loads the codewords in file order. For each it waits until ``ld_free_o`` is high, writes
+       columns 0 to nb − 1 with random idle clocks between them (20% of clocks by default),
+       then raises ``ld_start_i`` for one clock with the codeword's parameters on
+       ``ld_params_i``. Idle clocks carry random data and columns.
+   * - results
+     - waits for ``res_valid_o``, compares ``res_status_o`` with the ``E`` line, then reads the
+       information beats in order through ``res_rd_i`` and ``res_beat_i`` with random idle clocks
+       (30% by default) and, now and then, an extra read of a random beat. It compares each
+       ``res_data_o`` in the clock after its read with the ``B`` line, then pops the codeword
+       with ``res_done_i`` after a random delay.
+
+The testbench also checks the following on every clock after reset:
+
+- a table request that is not granted stays with the same address until granted;
+- ``ld_free_o`` falls only in the clock after ``ld_start_i``;
+- ``busy_o`` is high from the clock after ``ld_start_i`` until the clock after the
+  ``res_done_i`` of the last codeword held, and low while the core holds none (a codeword that is
+  only partly loaded may show either);
+- ``res_valid_o`` and ``res_status_o`` do not change from the clock in which the testbench takes a
+  result until its ``res_done_i``, and the next result is read from the clock after
+  ``res_done_i``;
+- ``ld_free_o``, ``tbl_req_o``, ``res_valid_o`` and ``busy_o`` are never unknown,
+  ``tbl_addr_o`` is known with ``tbl_req_o`` and ``res_status_o`` with ``res_valid_o``;
+- after the last codeword the core is empty: ``res_valid_o`` and ``busy_o`` low, ``ld_free_o``
+  high.
+
+Plusargs are ``+case=<folder>`` (required), ``+seed=N`` (default 1), ``+grant=P`` (percent of
+clocks granted, 50 to 100), ``+load_gap=P`` and ``+read_gap=P`` (0 to 90) and
+``+watchdog=N``. The default watchdog is 20,000 clocks plus 4·(I + 1)·(256 + 32·mb) + 4·nb clocks
+for each codeword, where I is its iteration limit.
+
+Pool testbench
+--------------
+
+The top module is ``rb_ldpc_tb`` in ``dv/ldpc/tb/rb_ldpc_tb.sv``. It holds ``rb_ldpc`` with two
+cores and an order queue of 8, and one model for each port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``rb_ldpc_axis_src``
+     - plays ``in.txt``: offers each beat in turn and holds it until ``s_axis_tready``, with an
+       idle clock before a share of the beats set by ``in_idle``
+   * - ``rb_ldpc_axis_sink``
+     - drives ``m_axis_tready`` low in a random share of clocks set by ``out_busy``, optionally
+       holds it low for ``out_hold`` clocks from the start of the traffic, and checks every beat
+       taken against ``out.txt``
+   * - ``rb_ldpc_apb_master``
+     - runs ``apb.txt`` and ``final.txt`` with their ``pslverr`` expectations, and polls
+   * - ``rb_ldpc_tb_pkg``
+     - case file reading and parsing
+
+A run goes as follows. The testbench reads ``tb.txt``, ``in.txt`` and ``out.txt`` and stops with a
+failure if a file is missing or holds a line it cannot parse. It holds ``rst_n`` low for 20
+clocks, releases it between clock edges and starts ``apb.txt`` in the first clock after the
+release. When ``apb.txt`` is done it starts the input and the output backpressure together. After
+the last expected output beat has been checked it polls ``STATUS.IDLE`` until it reads 1, runs
+``final.txt``, reads ``IRQ_STATUS`` and ``IRQ_ENABLE`` and compares ``irq`` with the enabled
+causes. The run passes only if every check passed and every expected beat was checked, and then
+prints ``PASS rb_ldpc_tb <case>`` as its last line. It stops with ``$fatal`` at the watchdog
+or after 40 errors. Without a ``watchdog`` line in ``tb.txt`` the limit is 200,000 clocks plus
+``out_hold`` plus 2,000 clocks per input beat.
+
+The testbench checks these rules of the interface specification:
+
+- every output beat taken matches the next line of ``out.txt``: ``(tdata & mask) == data`` and
+  ``tlast`` equal. A beat past the last expected one is an error;
+- ``m_axis_tvalid``, ``m_axis_tdata`` and ``m_axis_tlast`` do not change while a beat waits;
+- a beat inside a packet, after its header beat has been taken, waits at most one clock for
+  ``s_axis_tready``;
+- an APB access completes at most four clocks after its setup phase. The first access after the
+  reset may wait up to 64 clocks while the reset synchronizer holds the block;
+- each ``W`` and ``R`` completes without ``pslverr``, each ``WE`` and ``RE`` with it, and a read
+  with ``pslverr`` returns 0;
+- ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low while ``rst_n`` is low,
+  from its second clock edge on, and never unknown after the reset;
+- ``irq`` equals the OR of ``IRQ_STATUS & IRQ_ENABLE`` at the end of the run.
+
+With random initial values in Verilator, a synchronized reset that starts low has no falling edge
+in simulation, so the flops behind it take their reset at the first clock edge. The reset check
+therefore starts at the second edge.
+
+Plusargs are ``+case=<folder>`` (required) and ``+seed=N`` (default 1).
+
+Case files
+----------
+
+The model's case generator, ``dv/ldpc/model/ldpcgen.py``, turns a case description
+``dv/tests/cases/ldpc/<case>.json`` into a folder of plain text files. Numbers are hexadecimal
+unless stated, and a line that starts with ``#`` is a comment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+   * - ``core.txt``
+     - ``T <taddr> <entry>``: a table entry, all before the first codeword. ``P <params>``: a new
+       codeword with ``ld_params``. ``L <col> <data>``: a loading column (col decimal, 128
+       digits), nb of them. ``E <status>``: the expected ``res_status``. ``B <beat> <data>``:
+       an expected information beat (beat decimal), ⌈k/128⌉ of them, none for a table error.
+   * - ``apb.txt``, ``final.txt``
+     - ``W <addr> <data>`` and ``WE <addr> <data>``: a write without and with ``pslverr``.
+       ``R <addr> <data> <mask>``: a read with ``(prdata & mask) == data``. ``RE <addr>``: a read
+       with ``pslverr``.
+   * - ``in.txt``
+     - ``<tlast> <data>``: one input beat.
+   * - ``out.txt``
+     - ``<tlast> <data> <mask>``: one expected output beat. The mask clears only the status beat's
+       ``CORE`` field, which the pool chooses.
+   * - ``tb.txt``
+     - ``out_busy`` (percent of clocks with ``m_axis_tready`` low), ``in_idle`` (percent of beats
+       after an idle clock), ``watchdog`` (clocks) and ``out_hold`` (clocks with
+       ``m_axis_tready`` held low from the start of the traffic), decimal. Any other key is an
+       error.
+
+Cases
+-----
+
+Every case is generated with its own seed from its description, so its files are the same on
+every run. The testbench seed (``SEED``, default 1) sets the grants, gaps, reads and backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - testbench
+     - content
+   * - ``ldpc_core_shared``
+     - core
+     - Z = 32, eight short layers of two and three blocks that share columns two and three
+       layers apart, so that a later layer reads a column that an earlier layer has not yet
+       written back; 8 codewords, noisy and random
+   * - ``ldpc_core_full_layer``
+     - core
+     - a layer of weight nb (10 blocks, then the same columns in reverse order), and a random
+       table at Z = 8 with two layers of 32 blocks
+   * - ``ldpc_core_short_after_long``
+     - core
+     - Z = 24, layers of 2 blocks after layers of 14, 12 and 16 blocks
+   * - ``ldpc_core_dup``
+     - core
+     - two tables with a column twice in one layer (table error), each followed by codewords of
+       a good profile that must decode normally
+   * - ``ldpc_core_z8``, ``ldpc_core_z27``, ``ldpc_core_z64``
+     - core
+     - the smallest, an odd and the largest lifting size, with dual-diagonal tables of several
+       sizes
+   * - ``ldpc_core_mb2``
+     - core
+     - mb = 2, nb = 32, Z = 64, so k = 1,920 bits in 15 beats
+   * - ``ldpc_core_noconv``
+     - core
+     - codewords that never converge, one of them with an iteration limit of 32
+   * - ``ldpc_core_et1``
+     - core
+     - noiseless codewords that stop after one iteration, at LLR magnitudes from 1 to 128
+   * - ``ldpc_core_ref``
+     - core
+     - two noisy codewords of each of the four reference codes
+   * - ``ldpc_ref_codes``
+     - pool
+     - one noisy packet of each reference code
+   * - ``ldpc_mixed``
+     - pool
+     - 20 packets of seven profiles in shuffled order across both cores, with a short, a long, a
+       header-only, a disabled-profile and a table-error packet, refused register writes and an
+       unmapped access, 30% output backpressure and 10% input gaps
+   * - ``ldpc_z_odd``
+     - pool
+     - Z = 13, 27, 36 and 45, so that block columns start inside a beat
+   * - ``ldpc_both_busy``
+     - pool
+     - ten reference packets at 10 iterations with 90% output backpressure, so that both cores
+       hold finished codewords and the input waits
+
+Checkers
+--------
+
+The bound checkers of the units are listed in ``dv/ldpc/sva/rb_ldpc_core_sva.f`` and
+``dv/ldpc/sva/rb_ldpc_sva.f`` and are built into both testbenches, so a failed assertion stops the
+run. Their properties are given here as their designers state them.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - what it runs
+   * - ``make ldpc-lint``
+     - Verilator ``-Wall`` and slang on ``rb_ldpc`` and on both testbenches (also part of
+       ``make lint``)
+   * - ``make ldpc-elab``
+     - the design check of ``rb_ldpc`` before synthesis (also part of ``make elab``)
+   * - ``make <case>.ldpc-core-verilator``, ``make <case>.ldpc-core-sim``
+     - one core case in Verilator or in the simulator
+   * - ``make <case>.ldpc-verilator``, ``make <case>.ldpc-sim``
+     - one pool case in Verilator or in the simulator
+   * - ``make -k ldpc-test``
+     - every LDPC test, with a line for each result
+   * - ``make test``
+     - every test of the repository, the LDPC tests included
+
+Each testbench is built once in Verilator for all of its cases, with the line and branch coverage
+of ``make coverage``. The simulator compiles the testbench with each run. A case is generated into
+``build/ldpc/cases/<case>/`` when its description or the model changes. A missing tool, file or
+generator makes the test fail.
+
+Known issues
+------------
+
+These tests of the plan are not built yet:
+
+- The throughput run at 512 Mbit/s with the reference rate-1/2 and rate-3/4 codes, iteration
+  limit 10 and early termination off, with 25% output backpressure over 2 ms, printing core
+  occupancy and clocks per iteration, and the latency check of that load.
+- The rewrite of one profile while its packets load and decode and other profiles run.
+- A reset in mid-traffic, and an access in the first clock after that reset. The first clock
+  after the reset at the start of every run is exercised.
+- The output held for 100 µs, then released. ``ldpc_both_busy`` holds the output in 90% of
+  clocks at random instead.
+- The frame error rate against the floating-point decoder.
