@@ -8,3 +8,4 @@ dv/ldpc/sva/rb_ldpc_table_chk.sv
 dv/ldpc/sva/rb_ldpc_out_chk.sv
 dv/ldpc/sva/rb_ldpc_reg_chk.sv
 dv/ldpc/sva/rb_ldpc_bind.sv
+-f dv/ldpc/sva/rb_ldpc_core_sva.f
