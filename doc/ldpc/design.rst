@@ -162,7 +162,9 @@ Core c to the output:
      - one clock: the codeword has left, free its output buffer
 
 A core finishes codewords in the order they started. It holds two finished codewords and waits
-before a third.
+before a third. ``res_done`` may come in the clock of the codeword's last ``res_rd``, and the
+core still delivers that beat in the next clock. ``res_valid`` and ``res_status`` show the next
+finished codeword in the clock after ``res_done``.
 
 Core c to its table copy: ``tbl_req`` and ``tbl_addr`` (11 bits: profile and entry) ask for an
 entry, ``tbl_gnt`` grants the request in the same clock, and ``tbl_data`` (12 bits, as
@@ -282,15 +284,12 @@ one beat a clock while ``m_axis_tready`` stays high.
 For the order queue head the unit issues the status beat when the entry has a nonzero code, or
 when the entry's core has ``res_valid`` high. The status beat is formed from the entry and, for a
 core entry, from that core's ``res_status``. A core entry with the table error bit gives a status
-beat with code 4 and its core, and the core is released with ``res_done`` in the next clock. Any
+beat with code 4 and its core, and the core is released with ``res_done`` in the same clock. Any
 other core entry is followed by its information reads, one a clock with ``res_rd`` and
 ``res_beat``, and the core's ``res_data`` enters the buffer in the clock after the read. The bits
-at k and above of the last beat are cleared here. ``res_done`` follows in the clock after the last
-read. The order queue is popped when the last beat of the packet is issued.
-
-A core changes ``res_valid`` and ``res_status`` in the clock after ``res_done``, so the next entry
-of the same core waits one clock after its predecessor's ``res_done``. Entries of the other core
-or with an error code do not wait.
+at k and above of the last beat are cleared here. ``res_done`` comes with the last read, and the
+order queue is popped in that clock. The core shows its next finished codeword in the following
+clock, so packets of one core leave back to back.
 
 When a status beat leaves ``m_axis``, the unit signals ``st_depart`` with its profile, error code,
 parity and iterations. The table unit lowers the busy count, and the register unit counts the

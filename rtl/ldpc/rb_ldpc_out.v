@@ -58,7 +58,6 @@ module rb_ldpc_out #(
   reg                         stage_valid_q;
   reg                         stage_status_q;
   reg                         stage_last_q;
-  reg                         stage_done_q;
   reg  [     LDPC_CORE_W-1:0] stage_core_q;
   reg  [          TAIL_W-1:0] stage_tail_q;
   reg  [     LDPC_BEAT_W-1:0] stage_data_q;
@@ -71,14 +70,18 @@ module rb_ldpc_out #(
   wire                        buffer_valid;
   wire [        BUFFER_W-1:0] buffer_data;
 
-  // A core's result changes in the clock after its res_done, so the next packet of that core waits.
-  wire                        releasing = stage_valid_q && stage_done_q && stage_core_q == head_core;
   wire                        room = {1'b0, buffer_count} + {{BUFFER_COUNT_W{1'b0}}, stage_valid_q} < BUFFER_DEPTH;
-  wire                        head_ready = head_err != LDPC_ERR_NONE || (|(res_valid_i & head_sel) && !releasing);
+  wire                        head_ready = head_err != LDPC_ERR_NONE || |(res_valid_i & head_sel);
   wire                        issue_status = !sending_q && oq_valid_i && room && head_ready;
   wire                        issue_beat = sending_q && room;
   wire                        status_alone = head_err != LDPC_ERR_NONE || head_table_err;
   wire                        last_read = beat_q == last_beat_q;
+
+  // Release the core with its last read, whose data it still delivers in the next clock, so that
+  // its next codeword can follow at once.
+  wire                        release_table = issue_status && head_err == LDPC_ERR_NONE && head_table_err;
+  wire                        release_core = release_table || (issue_beat && last_read);
+  wire [     LDPC_CORE_W-1:0] release_id = issue_beat ? core_q : head_core;
 
   // status beat
   reg  [     LDPC_BEAT_W-1:0] status_beat;
@@ -112,7 +115,6 @@ module rb_ldpc_out #(
       stage_valid_q <= 1'b0;
       stage_status_q <= 1'b0;
       stage_last_q  <= 1'b0;
-      stage_done_q  <= 1'b0;
       stage_core_q  <= {LDPC_CORE_W{1'b0}};
       stage_tail_q  <= {TAIL_W{1'b0}};
     end else begin
@@ -120,7 +122,6 @@ module rb_ldpc_out #(
       if (issue_status) begin
         stage_status_q <= 1'b1;
         stage_last_q   <= status_alone;
-        stage_done_q   <= head_err == LDPC_ERR_NONE && head_table_err;
         stage_core_q   <= head_core;
         if (!status_alone) begin
           sending_q   <= 1'b1;
@@ -133,7 +134,6 @@ module rb_ldpc_out #(
       if (issue_beat) begin
         stage_status_q <= 1'b0;
         stage_last_q   <= last_read;
-        stage_done_q   <= last_read;
         stage_core_q   <= core_q;
         stage_tail_q   <= last_read ? tail_q : {TAIL_W{1'b0}};
         beat_q         <= beat_q + 1'b1;
@@ -169,7 +169,7 @@ module rb_ldpc_out #(
       assign data_any[c+1] = data_any[c] |
           (stage_core_q == CORE_ID ? res_data_i[c*LDPC_BEAT_W+:LDPC_BEAT_W] : {LDPC_BEAT_W{1'b0}});
       assign res_rd_o[c]   = issue_beat && core_q == CORE_ID;
-      assign res_done_o[c] = stage_valid_q && stage_done_q && stage_core_q == CORE_ID;
+      assign res_done_o[c] = release_core && release_id == CORE_ID;
     end
   endgenerate
 

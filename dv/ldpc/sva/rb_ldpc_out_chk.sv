@@ -80,14 +80,12 @@ module rb_ldpc_out_chk #(
     a_read_valid :
     assert property (@(posedge clk) disable iff (!rst_n) res_rd[c] || res_done[c] |-> res_valid[c])
     else $error("%m: core %0d read or released with no finished codeword", c);
-
-    a_done_once :
-    assert property (@(posedge clk) disable iff (!rst_n) res_done[c] |=> !res_done[c])
-    else $error("%m: core %0d released in two clocks in a row", c);
   end
 
+  // a packet follows the previous one of the same core at once
   c_same_core :
-  cover property (@(posedge clk) disable iff (!rst_n) |res_done && issue_status);
+  cover property (@(posedge clk) disable iff (!rst_n) issue_status && head_err == LDPC_ERR_NONE &&
+    |($past(res_done) & (CORES'(1) << head_core)));
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) buffer_full && !tready);
