@@ -52,6 +52,8 @@ module rb_ldpc_in #(
   reg  [    LDPC_CORE_W-1:0] core_q;
   reg  [     LDPC_ERR_W-1:0] drain_err_q;
   reg  [ LDPC_IN_BEAT_W-1:0] beat_q;
+  reg  [ LDPC_IN_BEAT_W-1:0] last_beat_q;
+  reg  [       LDPC_K_W-1:0] k_q;
 
   reg                        fill_active_q;
   reg                        fill_good_q;
@@ -68,14 +70,14 @@ module rb_ldpc_in #(
   wire                       hdr_enabled = prof_enable_i[hdr_prof];
   wire [     LDPC_PAR_W-1:0] hdr_params = prof_params_i[hdr_prof*LDPC_PAR_W+:LDPC_PAR_W];
 
-  // packet length and information bits
-  wire [       LDPC_Z_W-1:0] z = params_q[LDPC_PAR_Z_LSB+:LDPC_Z_W];
-  wire [      LDPC_NB_W-1:0] nb = params_q[LDPC_PAR_NB_LSB+:LDPC_NB_W];
-  wire [      LDPC_MB_W-1:0] mb = params_q[LDPC_PAR_MB_LSB+:LDPC_MB_W];
-  wire [            N_W-1:0] n = nb * z;
-  wire [ LDPC_IN_BEAT_W-1:0] last_beat = n[N_W-1:4] + {{(LDPC_IN_BEAT_W - 1) {1'b0}}, |n[3:0]} - 1'b1;
-  wire [      LDPC_NB_W-1:0] kb = nb - {1'b0, mb};
-  wire [      LDPC_K_W-1:0] k = kb * z;
+  // packet length and information bits of the header's profile
+  wire [       LDPC_Z_W-1:0] hdr_z = hdr_params[LDPC_PAR_Z_LSB+:LDPC_Z_W];
+  wire [      LDPC_NB_W-1:0] hdr_nb = hdr_params[LDPC_PAR_NB_LSB+:LDPC_NB_W];
+  wire [      LDPC_MB_W-1:0] hdr_mb = hdr_params[LDPC_PAR_MB_LSB+:LDPC_MB_W];
+  wire [            N_W-1:0] hdr_n = hdr_nb * hdr_z;
+  wire [ LDPC_IN_BEAT_W-1:0] hdr_last_beat = hdr_n[N_W-1:4] + {{(LDPC_IN_BEAT_W - 1) {1'b0}}, |hdr_n[3:0]} - 1'b1;
+  wire [      LDPC_NB_W-1:0] hdr_kb = hdr_nb - {1'b0, hdr_mb};
+  wire [       LDPC_K_W-1:0] hdr_k = hdr_kb * hdr_z;
 
   // cores held by a packet that has not started yet
   wire [          CORES-1:0] held;
@@ -112,7 +114,7 @@ module rb_ldpc_in #(
   wire                       drain_beat = beat && state_q == ST_DRAIN;
 
   // length checks of an LLR beat
-  wire                       is_last = beat_q == last_beat;
+  wire                       is_last = beat_q == last_beat_q;
   wire                       short_end = load_beat && s_axis_tlast_i && !is_last;
   wire                       long_end = load_beat && !s_axis_tlast_i && is_last;
   wire                       good_end = load_beat && s_axis_tlast_i && is_last;
@@ -130,6 +132,8 @@ module rb_ldpc_in #(
       core_q      <= {LDPC_CORE_W{1'b0}};
       drain_err_q <= LDPC_ERR_NONE;
       beat_q      <= {LDPC_IN_BEAT_W{1'b0}};
+      last_beat_q <= {LDPC_IN_BEAT_W{1'b0}};
+      k_q         <= {LDPC_K_W{1'b0}};
     end else begin
       // header
       if (head_beat && !s_axis_tlast_i) begin
@@ -139,6 +143,8 @@ module rb_ldpc_in #(
         core_q      <= pick_core;
         drain_err_q <= LDPC_ERR_DISABLED;
         beat_q      <= {LDPC_IN_BEAT_W{1'b0}};
+        last_beat_q <= hdr_last_beat;
+        k_q         <= hdr_k;
         state_q     <= hdr_enabled ? ST_LOAD : ST_DRAIN;
       end
 
@@ -235,7 +241,7 @@ module rb_ldpc_in #(
         end_err = is_last ? LDPC_ERR_NONE : LDPC_ERR_SHORT;
         if (is_last) begin
           end_core = core_q;
-          end_k    = k;
+          end_k    = k_q;
         end
       end
       default: begin
