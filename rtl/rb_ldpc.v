@@ -32,63 +32,63 @@ module rb_ldpc #(
 
   localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  wire                             rst_sync_n;
+  wire                                rst_sync_n;
 
   // input to cores
-  wire [                CORES-1:0] ld_free;
-  wire [                CORES-1:0] ld_we;
-  wire [          LDPC_COL_W-1:0] ld_col;
-  wire [        LDPC_COLUMN_W-1:0] ld_data;
-  wire [                CORES-1:0] ld_start;
-  wire [           LDPC_PAR_W-1:0] ld_params;
+  wire [                   CORES-1:0] ld_free;
+  wire [                   CORES-1:0] ld_we;
+  wire [              LDPC_COL_W-1:0] ld_col;
+  wire [           LDPC_COLUMN_W-1:0] ld_data;
+  wire [                   CORES-1:0] ld_start;
+  wire [              LDPC_PAR_W-1:0] ld_params;
 
   // cores to table copies
-  wire [                CORES-1:0] tbl_req;
-  wire [   CORES*LDPC_TADDR_W-1:0] tbl_addr;
-  wire [                CORES-1:0] tbl_gnt;
-  wire [      CORES*LDPC_TE_W-1:0] tbl_data;
+  wire [                   CORES-1:0] tbl_req;
+  wire [      CORES*LDPC_TADDR_W-1:0] tbl_addr;
+  wire [                   CORES-1:0] tbl_gnt;
+  wire [         CORES*LDPC_TE_W-1:0] tbl_data;
 
   // cores to output
-  wire [                CORES-1:0] res_valid;
-  wire [     CORES*LDPC_RES_W-1:0] res_status;
-  wire [                CORES-1:0] res_rd;
-  wire [      LDPC_OUT_BEAT_W-1:0] res_beat;
-  wire [    CORES*LDPC_BEAT_W-1:0] res_data;
-  wire [                CORES-1:0] res_done;
-  wire [                CORES-1:0] core_busy;
+  wire [                   CORES-1:0] res_valid;
+  wire [        CORES*LDPC_RES_W-1:0] res_status;
+  wire [                   CORES-1:0] res_rd;
+  wire [         LDPC_OUT_BEAT_W-1:0] res_beat;
+  wire [       CORES*LDPC_BEAT_W-1:0] res_data;
+  wire [                   CORES-1:0] res_done;
+  wire [                   CORES-1:0] core_busy;
 
   // order queue
-  wire                             oq_push;
-  wire [            LDPC_OQ_W-1:0] oq_push_data;
-  wire                             oq_pop;
-  wire                             oq_valid;
-  wire                             oq_full;
-  wire [            LDPC_OQ_W-1:0] oq_data;
-  wire [              COUNT_W-1:0] oq_count;
+  wire                                oq_push;
+  wire [               LDPC_OQ_W-1:0] oq_push_data;
+  wire                                oq_pop;
+  wire                                oq_valid;
+  wire                                oq_full;
+  wire [               LDPC_OQ_W-1:0] oq_data;
+  wire [                 COUNT_W-1:0] oq_count;
 
   // profiles and packets in the pool
-  wire                             ctrl_enable;
-  wire [        LDPC_PROFILES-1:0] prof_enable;
+  wire                                ctrl_enable;
+  wire [           LDPC_PROFILES-1:0] prof_enable;
   wire [LDPC_PROFILES*LDPC_PAR_W-1:0] prof_params;
-  wire [        LDPC_PROFILES-1:0] prof_busy;
-  wire                             hdr_accept;
-  wire [          LDPC_PROF_W-1:0] hdr_prof;
-  wire                             st_depart;
-  wire [          LDPC_PROF_W-1:0] st_prof;
-  wire [           LDPC_ERR_W-1:0] st_err;
-  wire                             st_parity;
-  wire [          LDPC_ITER_W-1:0] st_iter;
-  wire                             in_idle;
-  wire                             out_idle;
+  wire [           LDPC_PROFILES-1:0] prof_busy;
+  wire                                hdr_accept;
+  wire [             LDPC_PROF_W-1:0] hdr_prof;
+  wire                                st_depart;
+  wire [             LDPC_PROF_W-1:0] st_prof;
+  wire [              LDPC_ERR_W-1:0] st_err;
+  wire                                st_parity;
+  wire [             LDPC_ITER_W-1:0] st_iter;
+  wire                                in_idle;
+  wire                                out_idle;
 
   // register access to the table unit
-  wire                             acc_req;
-  wire                             acc_write;
-  wire [      LDPC_APB_ADDR_W-1:2] acc_addr;
-  wire [                     31:0] acc_wdata;
-  wire                             acc_done;
-  wire [                     31:0] acc_rdata;
-  wire                             acc_err;
+  wire                                acc_req;
+  wire                                acc_write;
+  wire [         LDPC_APB_ADDR_W-1:2] acc_addr;
+  wire [                        31:0] acc_wdata;
+  wire                                acc_done;
+  wire [                        31:0] acc_rdata;
+  wire                                acc_err;
 
   rb_rst_sync u_rst_sync (
       .clk         (clk),

@@ -2,32 +2,32 @@
 module rb_ldpc_in #(
     parameter CORES = 2
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input  wire             clk,
+    input  wire             rst_n,
     // input stream
-    input  wire                                 s_axis_tvalid_i,
-    output wire                                 s_axis_tready_o,
-    input  wire [                        127:0] s_axis_tdata_i,
-    input  wire                                 s_axis_tlast_i,
+    input  wire             s_axis_tvalid_i,
+    output wire             s_axis_tready_o,
+    input  wire [    127:0] s_axis_tdata_i,
+    input  wire             s_axis_tlast_i,
     // control and profiles
-    input  wire                                 ctrl_enable_i,
-    input  wire [                          7:0] prof_enable_i,
-    input  wire [                      8*30-1:0] prof_params_i,
+    input  wire             ctrl_enable_i,
+    input  wire [      7:0] prof_enable_i,
+    input  wire [ 8*30-1:0] prof_params_i,
     // header acceptance
-    output wire                                 hdr_accept_o,
-    output wire [                          2:0] hdr_prof_o,
+    output wire             hdr_accept_o,
+    output wire [      2:0] hdr_prof_o,
     // order queue
-    input  wire                                 oq_full_i,
-    output wire                                 oq_push_o,
-    output wire [                         50:0] oq_data_o,
+    input  wire             oq_full_i,
+    output wire             oq_push_o,
+    output wire [     50:0] oq_data_o,
     // loading buffers
-    input  wire [                    CORES-1:0] ld_free_i,
-    output wire [                    CORES-1:0] ld_we_o,
-    output wire [                          4:0] ld_col_o,
-    output wire [                        511:0] ld_data_o,
-    output wire [                    CORES-1:0] ld_start_o,
-    output wire [                         29:0] ld_params_o,
-    output wire                                 idle_o
+    input  wire [CORES-1:0] ld_free_i,
+    output wire [CORES-1:0] ld_we_o,
+    output wire [      4:0] ld_col_o,
+    output wire [    511:0] ld_data_o,
+    output wire [CORES-1:0] ld_start_o,
+    output wire [     29:0] ld_params_o,
+    output wire             idle_o
 );
 
   `include "rb_ldpc_defs.vh"
@@ -45,44 +45,44 @@ module rb_ldpc_in #(
   localparam FILL_W = 7;
   localparam N_W = 12;
 
-  reg  [        STATE_W-1:0] state_q;
-  reg  [               31:0] tag_q;
-  reg  [    LDPC_PROF_W-1:0] prof_q;
-  reg  [     LDPC_PAR_W-1:0] params_q;
-  reg  [    LDPC_CORE_W-1:0] core_q;
-  reg  [     LDPC_ERR_W-1:0] drain_err_q;
-  reg  [ LDPC_IN_BEAT_W-1:0] beat_q;
-  reg  [ LDPC_IN_BEAT_W-1:0] last_beat_q;
-  reg  [       LDPC_K_W-1:0] k_q;
+  reg [STATE_W-1:0] state_q;
+  reg [31:0] tag_q;
+  reg [LDPC_PROF_W-1:0] prof_q;
+  reg [LDPC_PAR_W-1:0] params_q;
+  reg [LDPC_CORE_W-1:0] core_q;
+  reg [LDPC_ERR_W-1:0] drain_err_q;
+  reg [LDPC_IN_BEAT_W-1:0] beat_q;
+  reg [LDPC_IN_BEAT_W-1:0] last_beat_q;
+  reg [LDPC_K_W-1:0] k_q;
 
-  reg                        fill_active_q;
-  reg                        fill_good_q;
-  reg  [    LDPC_CORE_W-1:0] fill_core_q;
-  reg  [    LDPC_COL_W-1:0] fill_col_q;
-  reg  [     LDPC_PAR_W-1:0] fill_params_q;
-  reg  [         FILL_W-1:0] fill_q;
-  reg  [          ACC_W-1:0] acc_q;
-  reg  [          CORES-1:0] start_q;
-  reg  [     LDPC_PAR_W-1:0] start_params_q;
+  reg fill_active_q;
+  reg fill_good_q;
+  reg [LDPC_CORE_W-1:0] fill_core_q;
+  reg [LDPC_COL_W-1:0] fill_col_q;
+  reg [LDPC_PAR_W-1:0] fill_params_q;
+  reg [FILL_W-1:0] fill_q;
+  reg [ACC_W-1:0] acc_q;
+  reg [CORES-1:0] start_q;
+  reg [LDPC_PAR_W-1:0] start_params_q;
 
   // header fields and the profile named by it
-  wire [    LDPC_PROF_W-1:0] hdr_prof = s_axis_tdata_i[LDPC_HDR_PROF_LSB+:LDPC_PROF_W];
-  wire                       hdr_enabled = prof_enable_i[hdr_prof];
-  wire [     LDPC_PAR_W-1:0] hdr_params = prof_params_i[hdr_prof*LDPC_PAR_W+:LDPC_PAR_W];
+  wire [LDPC_PROF_W-1:0] hdr_prof = s_axis_tdata_i[LDPC_HDR_PROF_LSB+:LDPC_PROF_W];
+  wire hdr_enabled = prof_enable_i[hdr_prof];
+  wire [LDPC_PAR_W-1:0] hdr_params = prof_params_i[hdr_prof*LDPC_PAR_W+:LDPC_PAR_W];
 
   // packet length and information bits of the header's profile
-  wire [       LDPC_Z_W-1:0] hdr_z = hdr_params[LDPC_PAR_Z_LSB+:LDPC_Z_W];
-  wire [      LDPC_NB_W-1:0] hdr_nb = hdr_params[LDPC_PAR_NB_LSB+:LDPC_NB_W];
-  wire [      LDPC_MB_W-1:0] hdr_mb = hdr_params[LDPC_PAR_MB_LSB+:LDPC_MB_W];
-  wire [            N_W-1:0] hdr_n = hdr_nb * hdr_z;
+  wire [LDPC_Z_W-1:0] hdr_z = hdr_params[LDPC_PAR_Z_LSB+:LDPC_Z_W];
+  wire [LDPC_NB_W-1:0] hdr_nb = hdr_params[LDPC_PAR_NB_LSB+:LDPC_NB_W];
+  wire [LDPC_MB_W-1:0] hdr_mb = hdr_params[LDPC_PAR_MB_LSB+:LDPC_MB_W];
+  wire [N_W-1:0] hdr_n = hdr_nb * hdr_z;
   wire [ LDPC_IN_BEAT_W-1:0] hdr_last_beat = hdr_n[N_W-1:4] + {{(LDPC_IN_BEAT_W - 1) {1'b0}}, |hdr_n[3:0]} - 1'b1;
-  wire [      LDPC_NB_W-1:0] hdr_kb = hdr_nb - {1'b0, hdr_mb};
-  wire [       LDPC_K_W-1:0] hdr_k = hdr_kb * hdr_z;
+  wire [LDPC_NB_W-1:0] hdr_kb = hdr_nb - {1'b0, hdr_mb};
+  wire [LDPC_K_W-1:0] hdr_k = hdr_kb * hdr_z;
 
   // cores held by a packet that has not started yet
-  wire [          CORES-1:0] held;
-  wire [          CORES-1:0] free = ld_free_i & ~held;
-  reg  [    LDPC_CORE_W-1:0] pick_core;
+  wire [CORES-1:0] held;
+  wire [CORES-1:0] free = ld_free_i & ~held;
+  reg [LDPC_CORE_W-1:0] pick_core;
   integer i;
 
   // choose the lowest-numbered free core
@@ -96,32 +96,32 @@ module rb_ldpc_in #(
   end
 
   // column filling
-  wire [       LDPC_Z_W-1:0] fill_z = fill_params_q[LDPC_PAR_Z_LSB+:LDPC_Z_W];
-  wire [      LDPC_NB_W-1:0] fill_nb = fill_params_q[LDPC_PAR_NB_LSB+:LDPC_NB_W];
-  wire                       emit = fill_active_q && ({1'b0, fill_q} >= {1'b0, fill_z});
-  wire                       fill_last = {1'b0, fill_col_q} == fill_nb - 1'b1;
-  wire                       emit_last = emit && fill_last;
+  wire [LDPC_Z_W-1:0] fill_z = fill_params_q[LDPC_PAR_Z_LSB+:LDPC_Z_W];
+  wire [LDPC_NB_W-1:0] fill_nb = fill_params_q[LDPC_PAR_NB_LSB+:LDPC_NB_W];
+  wire emit = fill_active_q && ({1'b0, fill_q} >= {1'b0, fill_z});
+  wire fill_last = {1'b0, fill_col_q} == fill_nb - 1'b1;
+  wire emit_last = emit && fill_last;
   // Hold the beat while a second column is already complete, which only happens for Z below 16.
-  wire [          CORES-1:0] start;
-  wire                       stall = fill_active_q && !fill_last && ({1'b0, fill_q} >= {fill_z, 1'b0});
+  wire [CORES-1:0] start;
+  wire stall = fill_active_q && !fill_last && ({1'b0, fill_q} >= {fill_z, 1'b0});
 
   // stream handshake
-  wire                       head_ready = ctrl_enable_i && |free && !oq_full_i;
-  wire                       ready = (state_q == ST_HEAD) ? head_ready : (state_q == ST_LOAD) ? !stall : 1'b1;
-  wire                       beat = s_axis_tvalid_i && ready;
-  wire                       head_beat = beat && state_q == ST_HEAD;
-  wire                       load_beat = beat && state_q == ST_LOAD;
-  wire                       drain_beat = beat && state_q == ST_DRAIN;
+  wire head_ready = ctrl_enable_i && |free && !oq_full_i;
+  wire ready = (state_q == ST_HEAD) ? head_ready : (state_q == ST_LOAD) ? !stall : 1'b1;
+  wire beat = s_axis_tvalid_i && ready;
+  wire head_beat = beat && state_q == ST_HEAD;
+  wire load_beat = beat && state_q == ST_LOAD;
+  wire drain_beat = beat && state_q == ST_DRAIN;
 
   // length checks of an LLR beat
-  wire                       is_last = beat_q == last_beat_q;
-  wire                       short_end = load_beat && s_axis_tlast_i && !is_last;
-  wire                       long_end = load_beat && !s_axis_tlast_i && is_last;
-  wire                       good_end = load_beat && s_axis_tlast_i && is_last;
-  wire                       first = beat_q == {LDPC_IN_BEAT_W{1'b0}};
-  wire                       append = load_beat && !short_end && !long_end;
-  wire                       restart = append && first;
-  wire                       drop = (short_end || long_end) && !first;
+  wire is_last = beat_q == last_beat_q;
+  wire short_end = load_beat && s_axis_tlast_i && !is_last;
+  wire long_end = load_beat && !s_axis_tlast_i && is_last;
+  wire good_end = load_beat && s_axis_tlast_i && is_last;
+  wire first = beat_q == {LDPC_IN_BEAT_W{1'b0}};
+  wire append = load_beat && !short_end && !long_end;
+  wire restart = append && first;
+  wire drop = (short_end || long_end) && !first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,11 +167,11 @@ module rb_ldpc_in #(
   end
 
   // accumulator: drop the written column, then place the beat behind what is left
-  wire                       fill_empty = !fill_active_q || emit_last || restart;
-  wire [         FILL_W-1:0] fill_base = fill_empty ? {FILL_W{1'b0}} : emit ? fill_q - fill_z : fill_q;
+  wire fill_empty = !fill_active_q || emit_last || restart;
+  wire [FILL_W-1:0] fill_base = fill_empty ? {FILL_W{1'b0}} : emit ? fill_q - fill_z : fill_q;
   // only the low beat of the shifted accumulator can still hold bytes
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          ACC_W-1:0] acc_shifted = acc_q >> {fill_z, 3'b000};
+  wire [ACC_W-1:0] acc_shifted = acc_q >> {fill_z, 3'b000};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [          ACC_W-1:0] acc_kept = emit ? {acc_q[ACC_W-1:LDPC_BEAT_W], acc_shifted[LDPC_BEAT_W-1:0]} : acc_q;
   wire [          ACC_W-1:0] beat_window = {{(ACC_W - LDPC_BEAT_W) {1'b0}}, {LDPC_BEAT_W{1'b1}}} << {fill_base, 3'b000};
@@ -203,7 +203,7 @@ module rb_ldpc_in #(
       if (good_end) begin
         fill_good_q <= 1'b1;
       end
-      fill_q <= fill_base + (append ? LDPC_BEAT_LLRS[FILL_W-1:0] : {FILL_W{1'b0}});
+      fill_q  <= fill_base + (append ? LDPC_BEAT_LLRS[FILL_W-1:0] : {FILL_W{1'b0}});
 
       // start the core in the clock after its last column
       start_q <= start;
@@ -220,11 +220,11 @@ module rb_ldpc_in #(
   end
 
   // order queue entry at the packet's last beat
-  reg  [     LDPC_ERR_W-1:0] end_err;
-  reg  [    LDPC_CORE_W-1:0] end_core;
-  reg  [       LDPC_K_W-1:0] end_k;
-  reg  [               31:0] end_tag;
-  reg  [    LDPC_PROF_W-1:0] end_prof;
+  reg [ LDPC_ERR_W-1:0] end_err;
+  reg [LDPC_CORE_W-1:0] end_core;
+  reg [   LDPC_K_W-1:0] end_k;
+  reg [           31:0] end_tag;
+  reg [LDPC_PROF_W-1:0] end_prof;
 
   always @(*) begin
     end_tag  = tag_q;

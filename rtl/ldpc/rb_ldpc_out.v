@@ -39,52 +39,52 @@ module rb_ldpc_out #(
   localparam TAIL_W = 7;
 
   // order queue head
-  wire [            31:0] head_tag = oq_data_i[LDPC_OQ_TAG_LSB+:32];
-  wire [     LDPC_PROF_W-1:0] head_prof = oq_data_i[LDPC_OQ_PROF_LSB+:LDPC_PROF_W];
-  wire [     LDPC_CORE_W-1:0] head_core = oq_data_i[LDPC_OQ_CORE_LSB+:LDPC_CORE_W];
-  wire [      LDPC_ERR_W-1:0] head_err = oq_data_i[LDPC_OQ_ERR_LSB+:LDPC_ERR_W];
-  wire [        LDPC_K_W-1:0] head_k = oq_data_i[LDPC_OQ_K_LSB+:LDPC_K_W];
+  wire [31:0] head_tag = oq_data_i[LDPC_OQ_TAG_LSB+:32];
+  wire [LDPC_PROF_W-1:0] head_prof = oq_data_i[LDPC_OQ_PROF_LSB+:LDPC_PROF_W];
+  wire [LDPC_CORE_W-1:0] head_core = oq_data_i[LDPC_OQ_CORE_LSB+:LDPC_CORE_W];
+  wire [LDPC_ERR_W-1:0] head_err = oq_data_i[LDPC_OQ_ERR_LSB+:LDPC_ERR_W];
+  wire [LDPC_K_W-1:0] head_k = oq_data_i[LDPC_OQ_K_LSB+:LDPC_K_W];
   wire [ LDPC_OUT_BEAT_W-1:0] head_beats = head_k[LDPC_K_W-1:7] + {{(LDPC_OUT_BEAT_W - 1) {1'b0}}, |head_k[6:0]};
-  wire [      LDPC_RES_W-1:0] head_res;
-  wire [           CORES-1:0] head_sel;
-  wire                        head_table_err = head_res[LDPC_RES_TABLE_ERR];
+  wire [LDPC_RES_W-1:0] head_res;
+  wire [CORES-1:0] head_sel;
+  wire head_table_err = head_res[LDPC_RES_TABLE_ERR];
 
-  reg                         sending_q;
-  reg  [     LDPC_CORE_W-1:0] core_q;
-  reg  [ LDPC_OUT_BEAT_W-1:0] beat_q;
-  reg  [ LDPC_OUT_BEAT_W-1:0] last_beat_q;
-  reg  [          TAIL_W-1:0] tail_q;
+  reg sending_q;
+  reg [LDPC_CORE_W-1:0] core_q;
+  reg [LDPC_OUT_BEAT_W-1:0] beat_q;
+  reg [LDPC_OUT_BEAT_W-1:0] last_beat_q;
+  reg [TAIL_W-1:0] tail_q;
 
-  reg                         stage_valid_q;
-  reg                         stage_status_q;
-  reg                         stage_last_q;
-  reg  [     LDPC_CORE_W-1:0] stage_core_q;
-  reg  [          TAIL_W-1:0] stage_tail_q;
-  reg  [     LDPC_BEAT_W-1:0] stage_data_q;
+  reg stage_valid_q;
+  reg stage_status_q;
+  reg stage_last_q;
+  reg [LDPC_CORE_W-1:0] stage_core_q;
+  reg [TAIL_W-1:0] stage_tail_q;
+  reg [LDPC_BEAT_W-1:0] stage_data_q;
 
-  wire [  BUFFER_COUNT_W-1:0] buffer_count;
+  wire [BUFFER_COUNT_W-1:0] buffer_count;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                        buffer_full;
+  wire buffer_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                        buffer_valid;
-  wire [        BUFFER_W-1:0] buffer_data;
+  wire buffer_valid;
+  wire [BUFFER_W-1:0] buffer_data;
 
-  wire                        room = {1'b0, buffer_count} + {{BUFFER_COUNT_W{1'b0}}, stage_valid_q} < BUFFER_DEPTH;
-  wire                        head_ready = head_err != LDPC_ERR_NONE || |(res_valid_i & head_sel);
-  wire                        issue_status = !sending_q && oq_valid_i && room && head_ready;
-  wire                        issue_beat = sending_q && room;
-  wire                        status_alone = head_err != LDPC_ERR_NONE || head_table_err;
-  wire                        last_read = beat_q == last_beat_q;
+  wire room = {1'b0, buffer_count} + {{BUFFER_COUNT_W{1'b0}}, stage_valid_q} < BUFFER_DEPTH;
+  wire head_ready = head_err != LDPC_ERR_NONE || |(res_valid_i & head_sel);
+  wire issue_status = !sending_q && oq_valid_i && room && head_ready;
+  wire issue_beat = sending_q && room;
+  wire status_alone = head_err != LDPC_ERR_NONE || head_table_err;
+  wire last_read = beat_q == last_beat_q;
 
   // Release the core with its last read, whose data it still delivers in the next clock, so that
   // its next codeword can follow at once.
-  wire                        release_table = issue_status && head_err == LDPC_ERR_NONE && head_table_err;
-  wire                        release_core = release_table || (issue_beat && last_read);
-  wire [     LDPC_CORE_W-1:0] release_id = issue_beat ? core_q : head_core;
+  wire release_table = issue_status && head_err == LDPC_ERR_NONE && head_table_err;
+  wire release_core = release_table || (issue_beat && last_read);
+  wire [LDPC_CORE_W-1:0] release_id = issue_beat ? core_q : head_core;
 
   // status beat
-  reg  [     LDPC_BEAT_W-1:0] status_beat;
+  reg [LDPC_BEAT_W-1:0] status_beat;
 
   always @(*) begin
     status_beat = {LDPC_BEAT_W{1'b0}};
@@ -107,16 +107,16 @@ module rb_ldpc_out #(
   // issue one beat a clock: the status, then the information reads
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sending_q     <= 1'b0;
-      core_q        <= {LDPC_CORE_W{1'b0}};
-      beat_q        <= {LDPC_OUT_BEAT_W{1'b0}};
-      last_beat_q   <= {LDPC_OUT_BEAT_W{1'b0}};
-      tail_q        <= {TAIL_W{1'b0}};
-      stage_valid_q <= 1'b0;
+      sending_q      <= 1'b0;
+      core_q         <= {LDPC_CORE_W{1'b0}};
+      beat_q         <= {LDPC_OUT_BEAT_W{1'b0}};
+      last_beat_q    <= {LDPC_OUT_BEAT_W{1'b0}};
+      tail_q         <= {TAIL_W{1'b0}};
+      stage_valid_q  <= 1'b0;
       stage_status_q <= 1'b0;
-      stage_last_q  <= 1'b0;
-      stage_core_q  <= {LDPC_CORE_W{1'b0}};
-      stage_tail_q  <= {TAIL_W{1'b0}};
+      stage_last_q   <= 1'b0;
+      stage_core_q   <= {LDPC_CORE_W{1'b0}};
+      stage_tail_q   <= {TAIL_W{1'b0}};
     end else begin
       stage_valid_q <= issue_status || issue_beat;
       if (issue_status) begin
@@ -151,8 +151,8 @@ module rb_ldpc_out #(
   end
 
   // core selection, reads and releases
-  wire [ LDPC_RES_W-1:0] res_any  [0:CORES];
-  wire [LDPC_BEAT_W-1:0] data_any [0:CORES];
+  wire [LDPC_RES_W-1:0] res_any[0:CORES];
+  wire [LDPC_BEAT_W-1:0] data_any[0:CORES];
   wire [LDPC_BEAT_W-1:0] stage_read = data_any[CORES];
 
   assign res_any[0]  = {LDPC_RES_W{1'b0}};
@@ -164,11 +164,11 @@ module rb_ldpc_out #(
     for (c = 0; c < CORES; c = c + 1) begin : g_core
       localparam [LDPC_CORE_W-1:0] CORE_ID = c;
 
-      assign head_sel[c]   = head_core == CORE_ID;
+      assign head_sel[c] = head_core == CORE_ID;
       assign res_any[c+1]  = res_any[c] | (head_sel[c] ? res_status_i[c*LDPC_RES_W+:LDPC_RES_W] : {LDPC_RES_W{1'b0}});
       assign data_any[c+1] = data_any[c] |
           (stage_core_q == CORE_ID ? res_data_i[c*LDPC_BEAT_W+:LDPC_BEAT_W] : {LDPC_BEAT_W{1'b0}});
-      assign res_rd_o[c]   = issue_beat && core_q == CORE_ID;
+      assign res_rd_o[c] = issue_beat && core_q == CORE_ID;
       assign res_done_o[c] = release_core && release_id == CORE_ID;
     end
   endgenerate
@@ -179,7 +179,7 @@ module rb_ldpc_out #(
   wire [LDPC_BEAT_W-1:0] read_data = stage_read & tail_mask;
   wire [LDPC_BEAT_W-1:0] stage_beat = stage_status_q ? stage_data_q : read_data;
 
-  wire                   depart = buffer_valid && m_axis_tready_i;
+  wire depart = buffer_valid && m_axis_tready_i;
 
   rb_fifo #(
       .WIDTH(BUFFER_W),
@@ -196,8 +196,8 @@ module rb_ldpc_out #(
       .count_o    (buffer_count)
   );
 
-  wire                       buffer_status = buffer_data[BUFFER_W-1];
-  wire [LDPC_BEAT_W-1:0]     buffer_beat = buffer_data[LDPC_BEAT_W-1:0];
+  wire                   buffer_status = buffer_data[BUFFER_W-1];
+  wire [LDPC_BEAT_W-1:0] buffer_beat = buffer_data[LDPC_BEAT_W-1:0];
 
   assign oq_pop_o        = (issue_status && status_alone) || (issue_beat && last_read);
   assign res_beat_o      = beat_q;

@@ -52,33 +52,33 @@ module rb_ldpc_reg #(
   localparam STAT_TABLE_ERR = 4;
   localparam STAT_ITER_SUM = 5;
 
-  reg                    pready_q;
-  reg                    pslverr_q;
-  reg  [           31:0] prdata_q;
-  reg                    pending_q;
-  reg                    acc_req_q;
-  reg                    acc_write_q;
-  reg  [           13:2] acc_addr_q;
-  reg  [           31:0] acc_wdata_q;
-  reg                    ctrl_enable_q;
-  reg  [  LDPC_IRQ_W-1:0] irq_status_q;
-  reg  [  LDPC_IRQ_W-1:0] irq_enable_q;
+  reg pready_q;
+  reg pslverr_q;
+  reg [31:0] prdata_q;
+  reg pending_q;
+  reg acc_req_q;
+  reg acc_write_q;
+  reg [13:2] acc_addr_q;
+  reg [31:0] acc_wdata_q;
+  reg ctrl_enable_q;
+  reg [LDPC_IRQ_W-1:0] irq_status_q;
+  reg [LDPC_IRQ_W-1:0] irq_enable_q;
 
   // An access starts in the first clock of psel with no answer pending, so that a setup phase
   // lost to the reset release still completes, one clock later.
-  wire                   start = psel_i && !pending_q && !pready_q;
-  wire                   aligned = paddr_i[1:0] == 2'b00;
-  wire                   to_table = paddr_i[13];
-  wire                   to_prof = paddr_i[13:7] == LDPC_REG_PROF_BASE[13:7] && paddr_i[3:2] != 2'd3;
-  wire                   forward = start && aligned && (to_table || to_prof);
-  wire                   local_access = start && !forward;
+  wire start = psel_i && !pending_q && !pready_q;
+  wire aligned = paddr_i[1:0] == 2'b00;
+  wire to_table = paddr_i[13];
+  wire to_prof = paddr_i[13:7] == LDPC_REG_PROF_BASE[13:7] && paddr_i[3:2] != 2'd3;
+  wire forward = start && aligned && (to_table || to_prof);
+  wire local_access = start && !forward;
 
   // pool registers
-  wire [           31:0] stat_word[0:STATS-1];
-  reg  [           31:0] read_word;
-  reg                    mapped;
-  reg                    writable;
-  wire                   idle = in_idle_i && out_idle_i && oq_count_i == 0 && core_busy_i == {CORES{1'b0}};
+  wire [31:0] stat_word[0:STATS-1];
+  reg [31:0] read_word;
+  reg mapped;
+  reg writable;
+  wire idle = in_idle_i && out_idle_i && oq_count_i == 0 && core_busy_i == {CORES{1'b0}};
   wire [           31:0] status_word = {{(32 - COUNT_W) {1'b0}}, oq_count_i} << LDPC_STATUS_QUEUE_LSB |
       {{(32 - CORES) {1'b0}}, core_busy_i} << LDPC_STATUS_CORE_LSB | {31'd0, idle};
 
@@ -152,14 +152,14 @@ module rb_ldpc_reg #(
   end
 
   // control and interrupts
-  wire                  write_ctrl = local_write && paddr_i == LDPC_REG_CTRL;
-  wire                  write_irq_status = local_write && paddr_i == LDPC_REG_IRQ_STATUS;
-  wire                  write_irq_enable = local_write && paddr_i == LDPC_REG_IRQ_ENABLE;
-  wire                  stat_clear = local_write && paddr_i == LDPC_REG_STAT_CLEAR && pwdata_i[0];
-  wire                  decoded = ev_valid_i && ev_err_i == LDPC_ERR_NONE;
+  wire write_ctrl = local_write && paddr_i == LDPC_REG_CTRL;
+  wire write_irq_status = local_write && paddr_i == LDPC_REG_IRQ_STATUS;
+  wire write_irq_enable = local_write && paddr_i == LDPC_REG_IRQ_ENABLE;
+  wire stat_clear = local_write && paddr_i == LDPC_REG_STAT_CLEAR && pwdata_i[0];
+  wire decoded = ev_valid_i && ev_err_i == LDPC_ERR_NONE;
   wire                  format_err = ev_valid_i && (ev_err_i == LDPC_ERR_SHORT || ev_err_i == LDPC_ERR_LONG ||
       ev_err_i == LDPC_ERR_DISABLED);
-  wire                  table_err = ev_valid_i && ev_err_i == LDPC_ERR_TABLE;
+  wire table_err = ev_valid_i && ev_err_i == LDPC_ERR_TABLE;
   wire [LDPC_IRQ_W-1:0] irq_event;
 
   assign irq_event[LDPC_IRQ_PARITY_FAIL] = decoded && !ev_parity_i;

@@ -15,7 +15,7 @@ module rb_ldpc_table #(
     output wire                acc_err_o,
     // profiles
     output wire [         7:0] prof_enable_o,
-    output wire [      8*30-1:0] prof_params_o,
+    output wire [    8*30-1:0] prof_params_o,
     output wire [         7:0] prof_busy_o,
     // packets entering and leaving
     input  wire                hdr_accept_i,
@@ -37,29 +37,29 @@ module rb_ldpc_table #(
   localparam COPY_DEPTH = LDPC_PROFILES * LDPC_ENTRIES;
 
   // access decode
-  wire                      is_table = acc_addr_i[13];
-  wire [   LDPC_PROF_W-1:0] prof = is_table ? acc_addr_i[12:10] : acc_addr_i[6:4];
-  wire [  LDPC_ENTRY_W-1:0] entry = acc_addr_i[9:2];
-  wire [               1:0] field = acc_addr_i[3:2];
-  wire                      is_cfg = !is_table && field == LDPC_REG_PROF_CFG[3:2];
-  wire                      is_dec = !is_table && field == LDPC_REG_PROF_DEC[3:2];
-  wire                      is_ctrl = !is_table && field == LDPC_REG_PROF_CTRL[3:2];
+  wire is_table = acc_addr_i[13];
+  wire [LDPC_PROF_W-1:0] prof = is_table ? acc_addr_i[12:10] : acc_addr_i[6:4];
+  wire [LDPC_ENTRY_W-1:0] entry = acc_addr_i[9:2];
+  wire [1:0] field = acc_addr_i[3:2];
+  wire is_cfg = !is_table && field == LDPC_REG_PROF_CFG[3:2];
+  wire is_dec = !is_table && field == LDPC_REG_PROF_DEC[3:2];
+  wire is_ctrl = !is_table && field == LDPC_REG_PROF_CTRL[3:2];
 
   // write legality
-  wire [      LDPC_Z_W-1:0] new_z = acc_wdata_i[LDPC_CFG_Z_LSB+:LDPC_Z_W];
-  wire [     LDPC_NB_W-1:0] new_nb = acc_wdata_i[LDPC_CFG_NB_LSB+:LDPC_NB_W];
-  wire [     LDPC_MB_W-1:0] new_mb = acc_wdata_i[LDPC_CFG_MB_LSB+:LDPC_MB_W];
-  wire [   LDPC_ITER_W-1:0] new_iter = acc_wdata_i[LDPC_DEC_ITER_LSB+:LDPC_ITER_W];
+  wire [LDPC_Z_W-1:0] new_z = acc_wdata_i[LDPC_CFG_Z_LSB+:LDPC_Z_W];
+  wire [LDPC_NB_W-1:0] new_nb = acc_wdata_i[LDPC_CFG_NB_LSB+:LDPC_NB_W];
+  wire [LDPC_MB_W-1:0] new_mb = acc_wdata_i[LDPC_CFG_MB_LSB+:LDPC_MB_W];
+  wire [LDPC_ITER_W-1:0] new_iter = acc_wdata_i[LDPC_DEC_ITER_LSB+:LDPC_ITER_W];
   wire                      cfg_legal = new_z >= LDPC_ZMIN && new_z <= LDPC_ZMAX && new_nb <= LDPC_NB_MAX &&
       new_mb >= LDPC_MB_MIN && new_mb <= LDPC_MB_MAX && {1'b0, new_mb} < new_nb;
-  wire                      dec_legal = new_iter >= 1 && new_iter <= LDPC_ITER_MAX;
+  wire dec_legal = new_iter >= 1 && new_iter <= LDPC_ITER_MAX;
 
-  wire [ LDPC_PROFILES-1:0] enable;
-  wire [ LDPC_PROFILES-1:0] busy;
+  wire [LDPC_PROFILES-1:0] enable;
+  wire [LDPC_PROFILES-1:0] busy;
   wire [LDPC_PROFILES*32-1:0] cfg_word;
   wire [LDPC_PROFILES*32-1:0] dec_word;
-  wire                      locked = enable[prof] || busy[prof];
-  wire                      write = acc_req_i && acc_write_i;
+  wire locked = enable[prof] || busy[prof];
+  wire write = acc_req_i && acc_write_i;
   wire                      refused = (is_cfg && (locked || !cfg_legal)) || (is_dec && (locked || !dec_legal)) ||
       (is_table && locked);
 
@@ -120,17 +120,22 @@ module rb_ldpc_table #(
       assign busy[p] = count_q != 0;
       assign cfg_word[p*32+:32] = {11'd0, mb_q, 2'd0, nb_q, 1'b0, z_q};
       assign dec_word[p*32+:32] = {18'd0, offset_q, 3'd0, et_q, 2'd0, iter_q};
-      assign prof_params_o[p*LDPC_PAR_W+:LDPC_PAR_W] = {PROF_ID, offset_q, et_q, iter_q, mb_q, nb_q, z_q};
+      assign prof_params_o[p*LDPC_PAR_W+:LDPC_PAR_W] = {
+        PROF_ID, offset_q, et_q, iter_q, mb_q, nb_q, z_q
+      };
     end
   endgenerate
 
   // table copies, written by broadcast and read by the registers from copy 0
-  wire [     LDPC_TE_W-1:0] entry_word = {acc_wdata_i[LDPC_TENT_LAST], acc_wdata_i[LDPC_TENT_SHIFT_LSB+:LDPC_SHIFT_W],
-      acc_wdata_i[LDPC_TENT_COL_LSB+:LDPC_COL_W]};
-  wire [  LDPC_TADDR_W-1:0] entry_addr = {prof, entry};
-  wire                      table_write = write && is_table && !locked;
-  wire                      table_read = acc_req_i && !acc_write_i && is_table;
-  wire [     LDPC_TE_W-1:0] copy0_data;
+  wire [LDPC_TE_W-1:0] entry_word = {
+    acc_wdata_i[LDPC_TENT_LAST],
+    acc_wdata_i[LDPC_TENT_SHIFT_LSB+:LDPC_SHIFT_W],
+    acc_wdata_i[LDPC_TENT_COL_LSB+:LDPC_COL_W]
+  };
+  wire [LDPC_TADDR_W-1:0] entry_addr = {prof, entry};
+  wire table_write = write && is_table && !locked;
+  wire table_read = acc_req_i && !acc_write_i && is_table;
+  wire [LDPC_TE_W-1:0] copy0_data;
 
   genvar c;
   generate
@@ -157,11 +162,11 @@ module rb_ldpc_table #(
   assign copy0_data = tbl_data_o[LDPC_TE_W-1:0];
 
   // answer one clock after the request, table reads from the copy's output
-  reg                       done_q;
-  reg                       err_q;
-  reg                       from_copy_q;
-  reg  [              31:0] rdata_q;
-  reg  [              31:0] read_word;
+  reg        done_q;
+  reg        err_q;
+  reg        from_copy_q;
+  reg [31:0] rdata_q;
+  reg [31:0] read_word;
 
   always @(*) begin
     if (is_cfg) begin
@@ -189,8 +194,14 @@ module rb_ldpc_table #(
     end
   end
 
-  wire [31:0] copy0_word = {15'd0, copy0_data[LDPC_TE_LAST], 2'd0, copy0_data[LDPC_TE_SHIFT_LSB+:LDPC_SHIFT_W], 3'd0,
-      copy0_data[LDPC_TE_COL_LSB+:LDPC_COL_W]};
+  wire [31:0] copy0_word = {
+    15'd0,
+    copy0_data[LDPC_TE_LAST],
+    2'd0,
+    copy0_data[LDPC_TE_SHIFT_LSB+:LDPC_SHIFT_W],
+    3'd0,
+    copy0_data[LDPC_TE_COL_LSB+:LDPC_COL_W]
+  };
 
   assign acc_done_o    = done_q;
   assign acc_err_o     = err_q;
