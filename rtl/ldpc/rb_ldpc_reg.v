@@ -155,7 +155,7 @@ module rb_ldpc_reg #(
   wire write_ctrl = local_write && paddr_i == LDPC_REG_CTRL;
   wire write_irq_status = local_write && paddr_i == LDPC_REG_IRQ_STATUS;
   wire write_irq_enable = local_write && paddr_i == LDPC_REG_IRQ_ENABLE;
-  wire stat_clear = local_write && paddr_i == LDPC_REG_STAT_CLEAR && pwdata_i[0];
+  wire write_stat_clear = local_write && paddr_i == LDPC_REG_STAT_CLEAR && pwdata_i[0];
   wire decoded = ev_valid_i && ev_err_i == LDPC_ERR_NONE;
   wire                  format_err = ev_valid_i && (ev_err_i == LDPC_ERR_SHORT || ev_err_i == LDPC_ERR_LONG ||
       ev_err_i == LDPC_ERR_DISABLED);
@@ -166,12 +166,18 @@ module rb_ldpc_reg #(
   assign irq_event[LDPC_IRQ_FORMAT_ERR]  = format_err;
   assign irq_event[LDPC_IRQ_TABLE_ERR]   = table_err;
 
+  // The statistics clear takes effect in the access phase, one clock after the decode, so that
+  // the address decode and the counters' adders sit in separate clocks.
+  reg stat_clear_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_enable_q <= 1'b0;
       irq_status_q  <= {LDPC_IRQ_W{1'b0}};
       irq_enable_q  <= {LDPC_IRQ_W{1'b0}};
+      stat_clear_q  <= 1'b0;
     end else begin
+      stat_clear_q <= write_stat_clear;
       if (write_ctrl) begin
         ctrl_enable_q <= pwdata_i[LDPC_CTRL_ENABLE];
       end
@@ -203,7 +209,7 @@ module rb_ldpc_reg #(
         if (!rst_n) begin
           count_q <= 32'd0;
         end else begin
-          count_q <= (stat_clear ? 32'd0 : count_q) + stat_amount[s];
+          count_q <= (stat_clear_q ? 32'd0 : count_q) + stat_amount[s];
         end
       end
 

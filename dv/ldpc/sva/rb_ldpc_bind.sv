@@ -153,7 +153,7 @@ bind rb_ldpc_reg rb_ldpc_reg_chk u_reg_chk (
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q),
     .irq       (irq_o),
-    .stat_clear(stat_clear),
+    .stat_clear(stat_clear_q),
     .pkt_in    (stat_word[STAT_PKT_IN]),
     .hdr_accept(hdr_accept_i)
 );
