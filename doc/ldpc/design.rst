@@ -178,3 +178,143 @@ The table unit takes ``hdr_accept`` and ``hdr_prof`` from the input and ``st_dep
 parameters of the eight profiles. The register unit passes profile and table accesses to it as a
 request with address, write flag and data, and it answers with a done pulse, read data and an
 error flag.
+
+Decoder core
+------------
+
+A core (``rb_ldpc_core``) decodes one codeword at a time, Z rows of a layer in parallel, one
+block a clock. It is built from the table fetch (``rb_ldpc_core_fetch``), two rotators
+(``rb_ldpc_shift``), the Z check-node units (``rb_ldpc_cnu``), the posterior update
+(``rb_ldpc_core_update``) and the final pass (``rb_ldpc_core_final``).
+
+Memories
+~~~~~~~~
+
+Every memory is a one-read one-write array behind the RAM wrapper (``rb_ram_1r1w``), which places
+arrays over 4,096 bits in the register-file macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - words × bits
+     - contents
+   * - posteriors, two
+     - 32 × 512
+     - Z posteriors of a block column, LLR r in bits 8r + 7 to 8r. One loads while the other
+       decodes, and the two swap when a codeword starts.
+   * - input signs
+     - 64 × 64
+     - h of each column of both posterior memories, written with the load
+   * - row minima
+     - 32 × 960
+     - m1, m2 and the index of m1 for each row of a layer (16 words used)
+   * - message signs
+     - 512 × 64
+     - the sign of the message of every row, per layer and block
+   * - differences
+     - 64 × 651
+     - Q of a block's rows, the signs of the posteriors read, and the block's column and shift
+   * - output
+     - 32 × 128
+     - two slots of 15 information beats
+
+The stored minima are those before the offset. The offset is applied when a message is formed,
+both when the old message is regenerated and when the new one is written.
+
+Layer pipeline
+~~~~~~~~~~~~~~
+
+The table fetch reads the profile's entries in order, ahead of use, into a queue of four. It
+starts again at entry 0 after the entry that carries the mb-th last flag, once per iteration.
+Each entry is one block. A block is issued when its column is not pending, there is room in the
+difference buffer and, for a layer's last block, room in the queue of layer results. Its stages
+are listed below, clock 0 being the issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - read pass
+   * - 0
+     - read the posterior column, the layer's minima word and the block's message signs. Set
+       the column's pending bit.
+   * - 1 and 2
+     - rotate the column by the shift. Regenerate the old message (0 in the first iteration).
+   * - 3
+     - Q = P − R_old, its clamped magnitude and its sign
+   * - 4
+     - fold into the row minima, write Q to the difference buffer. At the layer's last block the
+       folded minima enter the layer result queue.
+   * - 5
+     - write the layer's minima word
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - write-back
+   * - 5
+     - read the first difference of the layer
+   * - 6
+     - form the new message and the new posterior, saturated to ±127
+   * - 7
+     - write the message signs, check the layer's rows and the sign changes
+   * - 7 and 8
+     - rotate back by Z − s
+   * - 9
+     - write the posterior column, clear its pending bit
+
+The latency P from a layer's last read to its first write-back is 9 clocks. A read of a pending
+column waits and is issued in the clock after the write-back that clears it. A column that one
+layer writes first and the next layer reads is therefore read at the earliest P + 1 clocks after
+the writing layer's last read. There is no bypass.
+
+The read pass of the next layers runs while earlier layers are written back. Write-backs leave
+one block a clock, layer after layer in table order, so a short layer waits for the write-back of
+the layer before it. The difference buffer holds 64 blocks, two layers of the largest weight,
+and the result queue holds four layers. Both are reserved when a block is issued, so the
+read pass waits when either is full.
+
+Each rotator takes a column of up to 64 lanes and gives lane r the input lane (r + s) mod Z. It
+is the sum of a shift down by s and a shift up by Z − s, so Z need not be a power of two, and it
+has two register stages. The write-back rotates by Z − s, the inverse.
+
+Table errors
+~~~~~~~~~~~~
+
+The fetch marks an entry whose column is not less than nb or whose shift is not less than Z, and
+entry 255 when it does not complete the mb-th layer. A mask of the columns already read in the
+current layer catches a duplicate column before the pending check, because that read would
+otherwise wait for itself. The first marked entry or duplicate stops decoding. The core drops the
+blocks in flight and the result is the table error status. A request to the table that is not
+granted is held, also when the core no longer needs it, and its entry is dropped on arrival.
+
+Early termination and iteration count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+During the write-back each layer's rows are checked on the signs of the posteriors written, and
+each written sign is compared with the sign read. The result of an iteration travels with its
+last block, because the next iteration may already be reading. When the last block of an
+iteration is written and early termination holds, or the iteration limit is reached, the core
+drops the next iteration's blocks in flight. At that point the posterior memory holds exactly the
+result of the last iteration, because no block of the next iteration has been written back.
+
+Final pass and results
+~~~~~~~~~~~~~~~~~~~~~~
+
+When a slot of the output is free, the core reads the posterior columns 0 to nb − 1, one a clock.
+It counts the flips against the input signs, keeps the hard decisions in flops and packs the
+first kb columns into 128-bit beats of the output slot. A syndrome pass then reads the table
+once more and checks every row of every layer on the kept decisions, one block a clock through a
+one-bit rotator. The result, with the parity of that pass, enters the slot, and the posterior
+memory is free for the next load.
+
+The two slots are read in the order the codewords finished. With both slots full the core waits
+before its final pass, so a codeword can decode while the output holds two. ``busy_o`` is high
+while a codeword is loaded, decoding or held in a slot.
+
+The core's own checker (``rb_ldpc_core_chk``) asserts that no pending column is read, that
+write-backs leave in layer order, that a slot is not written before it is popped, the table port
+handshake, the loading handshake and the pointer invariants of the difference buffer, the result
+queue and the slots.
