@@ -336,6 +336,9 @@ core selected by its own ``ld_we``, ``ld_start`` or ``res_rd`` samples them. In 
 ``s_axis_tready`` is low because ``CTRL.ENABLE`` is 0, ``m_axis_tvalid`` is low because the output
 buffer is empty, and ``pready`` and ``irq`` come from cleared registers.
 
+``CORES`` can be 1 to 4, because the core number has two bits in the order queue and the status
+beat. ``STATUS.CORE_BUSY`` then has one bit per core from bit 4.
+
 Input and dispatch
 ~~~~~~~~~~~~~~~~~~
 
@@ -440,7 +443,8 @@ Registers
 
 The register unit starts an access in the first clock in which ``psel`` is high and no answer is
 pending. That clock is normally the setup phase. A pool register is decided at once, a write takes
-effect at the end of that clock, and ``pready`` rises in the access phase, with no wait state.
+effect at the end of that clock (``STAT_CLEAR`` one clock later, in the access phase), and
+``pready`` rises in the access phase, with no wait state.
 A profile or table access goes to the table unit and completes two clocks later, with two wait
 states. A setup phase lost to the reset release is started in the access phase and costs one more
 clock. Unmapped and unaligned addresses and writes to read-only registers answer ``pslverr`` and
