@@ -3,6 +3,7 @@
 LDPC_RTL_LIST := rtl/rb_ldpc.f
 LDPC_CORE_TB_LIST := dv/ldpc/tb/rb_ldpc_core_tb.f
 LDPC_TB_LIST := dv/ldpc/tb/rb_ldpc_tb.f
+LDPC_LINT_WAIVERS := dv/ldpc/rb_ldpc_lint.vlt
 LDPC_TB_LINT_WAIVERS := dv/ldpc/tb/rb_ldpc_lint_tb.vlt
 LDPC_BUILD := $(BUILD)/ldpc
 LDPC_CORE_BIN := $(LDPC_BUILD)/rb_ldpc_core_tb/rb_ldpc_core_tb
@@ -40,17 +41,17 @@ elab: ldpc-elab
 
 ldpc-lint:
 	@echo "lint: LDPC pool in Verilator"
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module rb_ldpc -f $(LDPC_RTL_LIST) -f $(MACRO_LIST)
+	$(VERILATOR) --lint-only -Wall $(LDPC_LINT_WAIVERS) --top-module rb_ldpc -f $(LDPC_RTL_LIST) -f $(MACRO_LIST)
 	@echo "lint: LDPC pool in slang"
 	$(SLANG) --top rb_ldpc -Wextra -Werror -f $(SLANG_WAIVERS) -f $(LDPC_RTL_LIST) -f $(MACRO_LIST)
 	@echo "lint: LDPC core testbench in Verilator"
-	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LDPC_LINT_WAIVERS) $(TB_LINT_WAIVERS) \
 	  $(LDPC_TB_LINT_WAIVERS) --top-module rb_ldpc_core_tb -f $(LDPC_CORE_TB_LIST)
 	@echo "lint: LDPC core testbench in slang"
 	$(SLANG) --top rb_ldpc_core_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) \
 	  -f $(TB_SLANG_WAIVERS) -f $(LDPC_CORE_TB_LIST)
 	@echo "lint: LDPC pool testbench in Verilator"
-	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LDPC_LINT_WAIVERS) $(TB_LINT_WAIVERS) \
 	  $(LDPC_TB_LINT_WAIVERS) --top-module rb_ldpc_tb -f $(LDPC_TB_LIST)
 	@echo "lint: LDPC pool testbench in slang"
 	$(SLANG) --top rb_ldpc_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) \

@@ -11,6 +11,8 @@ lint_off -rule PROCASSINIT -file "*dv/ldpc/tb/*.sv"
 // package.
 lint_off -rule UNUSEDPARAM -file "*dv/tb/rb_tb_pkg.sv"
 
-// The sink and the testbench sample the reset in their clocked checks, and the block takes the
-// same net as its asynchronous reset.
+// The bound checkers sample the reset in their properties, and so do the sink and the
+// testbench in their clocked checks, while the design takes the same net as its asynchronous
+// reset.
 lint_off -rule SYNCASYNCNET -file "*dv/ldpc/tb/rb_ldpc_tb.sv"
+lint_off -rule SYNCASYNCNET -file "*dv/ldpc/tb/rb_ldpc_core_tb.sv"
