@@ -230,7 +230,9 @@ rb_ldpc verification document.
        bypasses any later read. Write-backs one block a clock in layer order. A duplicate column
        is caught by a per-layer mask first, or it would stall on itself.
      - ``ldpc_core_shared``, ``ldpc_core_full_layer``, ``ldpc_core_short_after_long`` and
-       ``ldpc_core_dup``, every bit against the model, in the core testbench.
+       ``ldpc_core_dup``, every bit against the model, in the core testbench, with the core
+       checker's assertion that no pending column is read (the core stalls and has no bypass)
+       and that write-backs leave one a clock in layer order.
    * - L3
      - The dual-diagonal reference codes share a parity column between every two consecutive
        layers. In ascending column order a layer costs about P + b + 1 ≈ 18.5 clocks, 296 per

@@ -209,9 +209,102 @@ every run. The testbench seed (``SEED``, default 1) sets the grants, gaps, reads
 Checkers
 --------
 
-The bound checkers of the units are listed in ``dv/ldpc/sva/rb_ldpc_core_sva.f`` and
-``dv/ldpc/sva/rb_ldpc_sva.f`` and are built into both testbenches, so a failed assertion stops the
-run. Their properties are given here as their designers state them.
+The bound checkers of the units are listed in ``dv/ldpc/sva/rb_ldpc_core_sva.f`` (the core's)
+and ``dv/ldpc/sva/rb_ldpc_sva.f`` (the pool's, which also reads the core's list), and are built
+into the testbenches with assertions on, so a failed assertion fails the run. Their properties are
+given here as their designers state them.
+
+.. list-table:: Core checker (``rb_ldpc_core_chk``)
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - ``a_load_free``
+     - ``ld_we_i`` or ``ld_start_i`` only while ``ld_free_o`` is high
+   * - ``a_free_falls``
+     - ``ld_free_o`` falls only in the clock after ``ld_start_i``
+   * - ``a_table_hold``
+     - a table request not granted is held with the same ``tbl_addr_o`` in the next clock
+   * - ``a_done_valid``
+     - ``res_done_i`` and ``res_rd_i`` only while ``res_valid_o`` is high
+   * - ``a_result_stable``
+     - ``res_valid_o`` and ``res_status_o`` hold until ``res_done_i``
+   * - ``a_busy``
+     - ``busy_o`` is high while ``res_valid_o`` is high or ``ld_free_o`` is low
+   * - ``a_slot_write``, ``a_slot_count``
+     - no write into an output slot that holds a result not yet popped, and the slot count
+       equals the slots held
+   * - ``a_pending_read``
+     - no read of a column that a pending bit (set at a read of the decoding memory, cleared at
+       its write-back) marks as pending. The core stalls and has no bypass.
+   * - ``a_read_write``
+     - no read and write-back of one column in one clock
+   * - ``a_write_pending``
+     - every write-back goes to a column read earlier and not yet written back
+   * - ``a_wb_order``, ``a_wb_first``
+     - write-backs leave one a clock in layer order, and the first of a codeword is block 0 of
+       layer 0
+   * - ``a_diff_bound``, ``a_diff_pointers``
+     - at most 64 entries of the difference buffer reserved, and its pointers agree with that
+       count
+   * - ``a_rq_bound``, ``a_rq_pop``
+     - at most 4 layer results reserved, and none popped from an empty queue
+   * - ``c_pending_wait``, ``c_both_slots``
+     - cover points: a read stalled on a pending column, both output slots full
+
+.. list-table:: Pool checkers
+   :header-rows: 1
+
+   * - checker
+     - properties
+   * - ``rb_ldpc_axis_chk`` on ``s_axis`` and ``m_axis``
+     - ``tvalid`` held until ``tready`` (``a_held``), ``tdata`` and ``tlast`` stable while
+       waiting (``a_stable``), ``s_axis_tready`` and ``m_axis_tvalid`` low in reset
+       (``a_reset``), no unknown handshake or data (``a_known``); cover ``c_stall``
+   * - ``rb_apb_chk`` (the demodulator's, with the port reset)
+     - ``a_access``, ``a_hold``, ``a_known_ready``, ``a_known_response``, ``a_reset``,
+       ``a_release`` (``pready`` low in the two clocks after ``rst_n`` rises), ``a_irq_reset``,
+       ``a_irq_known``. ``a_sweep`` is vacuous here, because its single clock lies inside the
+       synchronizer's reset. Covers ``c_error`` and ``c_wait``.
+   * - ``rb_fifo_chk`` (the demodulator's) on the order queue and the output buffer
+     - ``a_no_overflow``, ``a_no_underflow``, ``a_bound``, ``a_flags``, ``a_count``; covers
+       ``c_full`` and ``c_full_push_pop``, the second unreachable in the pool because nothing
+       pushes into a full queue or buffer
+   * - ``rb_ldpc_pool_chk``
+     - a status beat leaves only while an accepted header is outstanding (``a_no_extra``), an
+       idle pool holds no packet (``a_idle_empty``), information is read only from the core that
+       the order queue's head names, and only for error code 0 (``a_read_head``); cover
+       ``c_both_held``
+   * - ``rb_ldpc_in_chk``
+     - one order queue push per accepted header (``a_one_entry``), none into a full queue
+       (``a_no_overflow``), a loading header goes to a core with ``ld_free`` high
+       (``a_free_core``), a packet starts filling only after its predecessor's last column
+       (``a_restart``), at most Z_max + 16 bytes held for repacking (``a_fill_bound``),
+       ``s_axis_tready`` inside a packet never low two clocks in a row and low only for Z below
+       16 (``a_stall_short``, ``a_stall_z``), and per core: writes only while ``ld_free`` is high
+       (``a_write_free``), columns in order (``a_write_order``), ``ld_start`` after exactly nb
+       writes (``a_start_full``); covers ``c_stall``, ``c_back_to_back``, ``c_header_last``
+   * - ``rb_ldpc_table_chk``
+     - every access answered in the next clock (``a_answer``), no table write to an enabled or
+       busy profile (``a_table_locked``), the register port takes a core's table port one clock
+       at a time (``a_grant``), and per profile: no status beat without a packet in the pool
+       (``a_no_underflow``), ``PROF_BUSY`` equal to a packet count (``a_busy``), parameters
+       unchanged while enabled or busy (``a_params_locked``); cover ``c_port_taken``
+   * - ``rb_ldpc_out_chk``
+     - ``tlast`` on a status beat exactly for a nonzero error code (``a_status_last``), one
+       departure event per packet (``a_status_marked``), ``tlast`` on the ⌈k/128⌉-th
+       information beat (``a_info_last``), a core's status beat only while its ``res_valid`` is
+       high (``a_head_finished``), no pop of an empty order queue (``a_pop``), no push into a
+       full output buffer (``a_buffer``), and per core: ``res_rd`` and ``res_done`` only with
+       ``res_valid`` (``a_read_valid``), ``res_done`` never two clocks in a row
+       (``a_done_once``); covers ``c_same_core``, ``c_full``
+   * - ``rb_ldpc_reg_chk``
+     - every access completes within four clocks of its setup phase (``a_wait``), one table
+       access at a time (``a_one_access``, ``a_done_pending``), ``pready`` only with ``psel``
+       and for one clock (``a_ready_selected``, ``a_ready_once``), an interrupt event sets its
+       bit whatever the W1C write in the same clock (``a_event_sets``), ``irq`` equal to
+       ``|(IRQ_STATUS & IRQ_ENABLE)`` (``a_irq``), ``STAT_PKT_IN`` after ``STAT_CLEAR`` holding
+       only the header of the clearing clock (``a_clear``); cover ``c_clear_event``
 
 Running
 -------
