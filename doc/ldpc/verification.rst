@@ -112,7 +112,16 @@ With random initial values in Verilator, a synchronized reset that starts low ha
 in simulation, so the flops behind it take their reset at the first clock edge. The reset check
 therefore starts at the second edge.
 
-Plusargs are ``+case=<folder>`` (required) and ``+seed=N`` (default 1).
+Reset in traffic
+   With ``+reset_at=P`` the testbench resets the pool in traffic once, after P percent of the
+   input beats have been taken. The output beats taken before the reset must match the start of
+   ``out.txt``. It holds ``rst_n`` low for 20 clocks, checks the ports in reset, releases it and
+   runs ``apb.txt`` again from the first clock after the release, because the reset clears every
+   register and disables every profile. It then plays the whole case again and checks it in full,
+   ``final.txt`` included.
+
+Plusargs are ``+case=<folder>`` (required), ``+seed=N`` (default 1) and ``+reset_at=P`` (default
+0, no reset in traffic).
 
 Case files
 ----------
@@ -205,6 +214,11 @@ every run. The testbench seed (``SEED``, default 1) sets the grants, gaps, reads
      - pool
      - ten reference packets at 10 iterations with 90% output backpressure, so that both cores
        hold finished codewords and the input waits
+
+``ldpc_mixed`` and ``ldpc_both_busy`` also run with a reset after 40% of their input beats, as the
+tests ``<case>.ldpc-reset-verilator`` and ``<case>.ldpc-reset-sim``. In ``ldpc_mixed`` the reset
+comes while packets load, decode and leave. In ``ldpc_both_busy`` it comes while both cores are
+busy and the input waits.
 
 Checkers
 --------
@@ -323,6 +337,8 @@ Running
      - one core case in Verilator or in the simulator
    * - ``make <case>.ldpc-verilator``, ``make <case>.ldpc-sim``
      - one pool case in Verilator or in the simulator
+   * - ``make <case>.ldpc-reset-verilator``, ``make <case>.ldpc-reset-sim``
+     - one pool case with a reset in traffic (``LDPC_RESET_AT``, default 40 percent)
    * - ``make -k ldpc-test``
      - every LDPC test, with a line for each result
    * - ``make test``
@@ -342,8 +358,8 @@ These tests of the plan are not built yet:
   limit 10 and early termination off, with 25% output backpressure over 2 ms, printing core
   occupancy and clocks per iteration, and the latency check of that load.
 - The rewrite of one profile while its packets load and decode and other profiles run.
-- A reset in mid-traffic, and an access in the first clock after that reset. The first clock
-  after the reset at the start of every run is exercised.
+- An input beat offered in the first clock after a reset. The register setup must enable the
+  pool first, so the first beat comes after ``apb.txt``.
 - The output held for 100 µs, then released. ``ldpc_both_busy`` holds the output in 90% of
   clocks at random instead.
 - The frame error rate against the floating-point decoder.

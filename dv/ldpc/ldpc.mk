@@ -20,9 +20,15 @@ LDPC_CORE_CASES ?= ldpc_core_shared ldpc_core_full_layer ldpc_core_short_after_l
 	ldpc_core_ref
 LDPC_TOP_CASES ?= ldpc_ref_codes ldpc_mixed ldpc_z_odd ldpc_both_busy
 
-LDPC_VL_TESTS := $(LDPC_CORE_CASES:%=%.ldpc-core-verilator) $(LDPC_TOP_CASES:%=%.ldpc-verilator)
+# Top-level cases also run with a reset after this percentage of their input beats, then again
+# from the register setup in the first clock after the release.
+LDPC_RESET_CASES ?= ldpc_mixed ldpc_both_busy
+LDPC_RESET_AT ?= 40
+
+LDPC_VL_TESTS := $(LDPC_CORE_CASES:%=%.ldpc-core-verilator) $(LDPC_TOP_CASES:%=%.ldpc-verilator) \
+	$(LDPC_RESET_CASES:%=%.ldpc-reset-verilator)
 LDPC_TEST_NAMES := $(LDPC_VL_TESTS) $(LDPC_CORE_CASES:%=%.ldpc-core-sim) \
-	$(LDPC_TOP_CASES:%=%.ldpc-sim)
+	$(LDPC_TOP_CASES:%=%.ldpc-sim) $(LDPC_RESET_CASES:%=%.ldpc-reset-sim)
 TEST_NAMES += $(LDPC_TEST_NAMES)
 COV_TESTS += $(filter-out $(KNOWN_FAIL:%=%.%),$(LDPC_VL_TESTS))
 KNOWN_ISSUE_DOCS += doc/ldpc/verification.rst
@@ -106,8 +112,13 @@ $(RESULTS)/%.ldpc-verilator.result: $(LDPC_CASE_BUILD)/%/out.txt $(LDPC_TB_BIN) 
 $(RESULTS)/%.ldpc-sim.result: $(LDPC_CASE_BUILD)/%/out.txt FORCE
 	$(call run_test,$*.ldpc-sim,$(call SIM_RUN,$(LDPC_TB_LIST),rb_ldpc_tb,$(SEED)) +case=$(LDPC_CASE_BUILD)/$* +seed=$(SEED),rb_ldpc_tb)
 
-# One case alone, failing on a mismatch: make <case>.ldpc-core-verilator, <case>.ldpc-core-sim,
-# <case>.ldpc-verilator or <case>.ldpc-sim.
+$(RESULTS)/%.ldpc-reset-verilator.result: $(LDPC_CASE_BUILD)/%/out.txt $(LDPC_TB_BIN) FORCE
+	$(call run_test,$*.ldpc-reset-verilator,$(LDPC_TB_BIN) +case=$(LDPC_CASE_BUILD)/$* +seed=$(SEED) +reset_at=$(LDPC_RESET_AT) $(VL_RUN_FLAGS) $(VL_COV_RUN),rb_ldpc_tb)
+
+$(RESULTS)/%.ldpc-reset-sim.result: $(LDPC_CASE_BUILD)/%/out.txt FORCE
+	$(call run_test,$*.ldpc-reset-sim,$(call SIM_RUN,$(LDPC_TB_LIST),rb_ldpc_tb,$(SEED)) +case=$(LDPC_CASE_BUILD)/$* +seed=$(SEED) +reset_at=$(LDPC_RESET_AT),rb_ldpc_tb)
+
+# One case alone, failing on a mismatch: make <case>.<kind> with the kinds above.
 %.ldpc-core-verilator: $(RESULTS)/%.ldpc-core-verilator.result
 	@grep -qx PASS $<
 
@@ -118,6 +129,12 @@ $(RESULTS)/%.ldpc-sim.result: $(LDPC_CASE_BUILD)/%/out.txt FORCE
 	@grep -qx PASS $<
 
 %.ldpc-sim: $(RESULTS)/%.ldpc-sim.result
+	@grep -qx PASS $<
+
+%.ldpc-reset-verilator: $(RESULTS)/%.ldpc-reset-verilator.result
+	@grep -qx PASS $<
+
+%.ldpc-reset-sim: $(RESULTS)/%.ldpc-reset-sim.result
 	@grep -qx PASS $<
 
 # Every LDPC test, with a line per result: make -k ldpc-test.

@@ -24,6 +24,7 @@ module rb_ldpc_apb_master
   int  errors = 0;
   int  transfers = 0;
   time last_end = 0;
+  bit  after_reset = 1;
 
   initial begin
     paddr   = '0;
@@ -43,7 +44,7 @@ module rb_ldpc_apb_master
                           output bit [31:0] read_data, output bit error);
     int wait_clocks;
     int limit;
-    limit = (transfers == 0) ? first_ready_limit : ready_limit;
+    limit = after_reset ? first_ready_limit : ready_limit;
     while (rst_n !== 1'b1) @(posedge clk);
 
     // Leave an idle clock after the previous transfer. Verilator can commit two nonblocking
@@ -80,6 +81,7 @@ module rb_ldpc_apb_master
     penable <= 1'b0;
     pwrite  <= 1'b0;
     last_end = $time;
+    after_reset = 0;
     transfers++;
   endtask
 

@@ -39,6 +39,14 @@ module rb_ldpc_axis_sink
     errors++;
   endfunction
 
+  // Start again from the first expected beat, after a reset in traffic.
+  function automatic void restart();
+    $display("sink: restart after %0d packets and %0d beats", packets_checked, beats_checked);
+    beats_checked = 0;
+    packets_checked = 0;
+    packet_beat = 0;
+  endfunction
+
   function automatic bit done();
     return beats_checked == expected_data.size();
   endfunction

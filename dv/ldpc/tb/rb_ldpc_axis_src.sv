@@ -20,7 +20,8 @@ module rb_ldpc_axis_src
   int          errors = 0;
   int          beats_sent = 0;
   int          packets_sent = 0;
-  longint      first_offered = -1;
+  bit          playing = 0;
+  bit          stop_request = 0;
   longint      clock = 0;
 
   initial begin
@@ -62,13 +63,16 @@ module rb_ldpc_axis_src
     $display("source: %0d beats from %s", beat_data.size(), path);
   endtask
 
-  // Offer every beat in turn and hold it until taken. Within a packet a beat may wait one clock
-  // at most.
+  // Offer every beat in turn and hold it until taken, until stop_request. Within a packet a beat
+  // may wait one clock at most.
   task automatic play();
     bit header;
     header = 1;
+    playing = 1;
+    beats_sent = 0;
+    packets_sent = 0;
     while (rst_n !== 1'b1) @(posedge clk);
-    foreach (beat_data[n]) begin
+    for (int n = 0; n < beat_data.size() && !stop_request; n++) begin
       int stalls;
       random_state = rb_tb_pkg::next_random(random_state);
       if (int'(random_state % 100) < idle_percent) begin
@@ -78,12 +82,12 @@ module rb_ldpc_axis_src
       tvalid <= 1'b1;
       tdata  <= beat_data[n];
       tlast  <= beat_last[n];
-      if (first_offered < 0) first_offered = clock;
       stalls = -1;
       do begin
         @(posedge clk);
         stalls++;
-      end while (tready !== 1'b1);
+      end while (tready !== 1'b1 && !stop_request);
+      if (tready !== 1'b1) break;
       if (!header && stalls > 1) begin
         fail($sformatf("beat %0d inside a packet waited %0d clocks for tready", n, stalls));
       end
@@ -93,6 +97,7 @@ module rb_ldpc_axis_src
     end
     tvalid <= 1'b0;
     tlast  <= 1'b0;
+    playing = 0;
     $display("source: %0d beats, %0d packets sent at clock %0d", beats_sent, packets_sent, clock);
   endtask
 

@@ -40,6 +40,7 @@ module rb_ldpc_tb;
   int             in_idle = 0;
   longint         out_hold = 0;
   longint         watchdog_clocks = 0;
+  int             reset_at = 0;
   int             tb_errors = 0;
   bit             finished = 0;
   int             reset_edges = 0;
@@ -232,6 +233,11 @@ module rb_ldpc_tb;
       finish_run();
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("reset_at=%d", reset_at));
+    if (reset_at < 0 || reset_at > 99) begin
+      fail("+reset_at must be a percentage of the input beats below 100");
+      finish_run();
+    end
     all_ok = 1;
     load_settings({case_dir, "/tb.txt"}, ok);
     all_ok &= ok;
@@ -251,8 +257,9 @@ module rb_ldpc_tb;
     if (watchdog_clocks == 0) begin
       watchdog_clocks = 200000 + out_hold + 2000 * longint'(u_src.beat_data.size());
     end
-    $display("tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, watchdog %0d clocks",
-             case_dir, seed, out_busy, in_idle, out_hold, watchdog_clocks);
+    watchdog_clocks = watchdog_clocks * (100 + longint'(reset_at)) / 100;
+    $display("tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, reset at %0d%%, watchdog %0d clocks",
+             case_dir, seed, out_busy, in_idle, out_hold, reset_at, watchdog_clocks);
 
     // Release reset between clock edges and start the register setup in the first clock.
     repeat (ResetClocks) @(posedge clk);
@@ -262,6 +269,35 @@ module rb_ldpc_tb;
     u_apb.run_file({case_dir, "/apb.txt"}, ok);
     if (!ok) fail("apb.txt failed");
     $display("tb: register setup done at clock %0d", cycle);
+
+    // With +reset_at, play part of the input, reset the pool in traffic and start again. The
+    // output seen before the reset must be a prefix of the expected output.
+    if (reset_at > 0) begin
+      int reset_beats;
+      reset_beats = u_src.beat_data.size() * reset_at / 100;
+      u_sink.hold_from = u_sink.clock;
+      u_sink.enabled = 1;
+      fork
+        u_src.play();
+      join_none
+      do @(posedge clk); while (u_src.beats_sent < reset_beats && u_src.playing);
+      @(negedge clk);
+      rst_n = 1'b0;
+      u_src.stop_request = 1;
+      $display("tb: reset in traffic at clock %0d after %0d input beats, %0d output beats checked",
+               cycle, u_src.beats_sent, u_sink.beats_checked);
+      while (u_src.playing) @(posedge clk);
+      u_src.stop_request = 0;
+      u_sink.restart();
+      u_apb.after_reset = 1;
+      repeat (ResetClocks) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+      $display("tb: reset released at clock %0d", cycle);
+      u_apb.run_file({case_dir, "/apb.txt"}, ok);
+      if (!ok) fail("apb.txt failed after the reset in traffic");
+      $display("tb: register setup done again at clock %0d", cycle);
+    end
 
     // Play the input while the sink checks the output.
     u_sink.hold_from = u_sink.clock;
