@@ -36,8 +36,9 @@ guide, Unit interfaces) as the pool's units would.
      - waits for ``res_valid_o``, compares ``res_status_o`` with the ``E`` line, then reads the
        information beats in order through ``res_rd_i`` and ``res_beat_i`` with random idle clocks
        (30% by default) and, now and then, an extra read of a random beat. It compares each
-       ``res_data_o`` in the clock after its read with the ``B`` line, then pops the codeword
-       with ``res_done_i`` after a random delay.
+       ``res_data_o`` in the clock after its read with the ``B`` line. It pops the codeword with
+       ``res_done_i`` in the clock of the last read for 30% of the codewords, and after the last
+       beat's data and a random delay for the others.
 
 The testbench also checks the following on every clock after reset:
 

@@ -62,6 +62,7 @@ module rb_ldpc_core_tb;
   int                             load_gap_percent = 20;
   int                             read_gap_percent = 30;
   int                             reread_percent = 10;
+  int                             done_with_read_percent = 30;
   longint                         watchdog_clocks = 0;
 
   // random streams
@@ -87,6 +88,8 @@ module rb_ldpc_core_tb;
   int                             read_base = 0;
   bit                             data_pending = 0;
   int                             data_index = 0;
+  int                             data_codeword = 0;
+  int                             data_base = 0;
   longint                         starts = 0;
   longint                         dones = 0;
   bit                             partial_load = 0;
@@ -344,8 +347,8 @@ module rb_ldpc_core_tb;
       // data of the read in the previous clock
       if (data_pending) begin
         if (res_data_o !== beats[data_index]) begin
-          fail($sformatf("codeword %0d beat %0d: res_data 0x%032h, expected 0x%032h", reading,
-                         data_index - read_base, res_data_o, beats[data_index]));
+          fail($sformatf("codeword %0d beat %0d: res_data 0x%032h, expected 0x%032h",
+                         data_codeword, data_index - data_base, res_data_o, beats[data_index]));
         end
         beats_checked++;
       end
@@ -353,6 +356,8 @@ module rb_ldpc_core_tb;
     free_before = ld_free_o === 1'b1;
     start_before = ld_start_i;
     data_pending = res_rd_i;
+    data_codeword = reading;
+    data_base = read_base;
     data_index = read_base + int'(res_beat_i);
     if (ld_we_i) partial_load = 1;
     if (ld_start_i) begin
@@ -397,6 +402,7 @@ module rb_ldpc_core_tb;
   task automatic read_results();
     foreach (codewords[n]) begin
       codeword_t word;
+      bit done_with_read;
       word = codewords[n];
       do @(posedge clk); while (res_valid_o !== 1'b1);
       if (res_status_o !== word.status) begin
@@ -407,7 +413,9 @@ module rb_ldpc_core_tb;
       held_status = res_status_o;
       read_base   = word.first_beat;
 
-      // read the beats in order, now and then a random one again
+      // Read the beats in order, now and then a random one again. Pop the codeword with its last
+      // read at random, which is as legal as a pop after the data.
+      done_with_read = word.beats > 0 && chance(ReadStream, done_with_read_percent);
       for (int beat = 0; beat < word.beats; beat++) begin
         while (chance(ReadStream, read_gap_percent)) begin
           res_rd_i <= 1'b0;
@@ -420,15 +428,18 @@ module rb_ldpc_core_tb;
         end
         res_rd_i   <= 1'b1;
         res_beat_i <= LDPC_OUT_BEAT_W'(beat);
+        if (done_with_read && beat == word.beats - 1) res_done_i <= 1'b1;
         @(posedge clk);
       end
       res_rd_i <= 1'b0;
-      @(posedge clk);
 
       // pop it
-      while (chance(ReadStream, read_gap_percent)) @(posedge clk);
-      res_done_i <= 1'b1;
-      @(posedge clk);
+      if (!done_with_read) begin
+        @(posedge clk);
+        while (chance(ReadStream, read_gap_percent)) @(posedge clk);
+        res_done_i <= 1'b1;
+        @(posedge clk);
+      end
       res_done_i <= 1'b0;
       reading = -1;
       checked++;
