@@ -33,7 +33,9 @@ guide, Unit interfaces) as the pool's units would.
        then raises ``ld_start_i`` for one clock with the codeword's parameters on
        ``ld_params_i``. Idle clocks carry random data and columns.
    * - results
-     - waits for ``res_valid_o``, compares ``res_status_o`` with the ``E`` line, then reads the
+     - waits for ``res_valid_o``, for a quarter of the codewords after leaving the results
+       unread for up to 20,000 clocks so that the core fills both output slots and stops. It
+       compares ``res_status_o`` with the ``E`` line, then reads the
        information beats in order through ``res_rd_i`` and ``res_beat_i`` with random idle clocks
        (30% by default) and, now and then, an extra read of a random beat. It compares each
        ``res_data_o`` in the clock after its read with the ``B`` line. It pops the codeword with
@@ -56,9 +58,10 @@ The testbench also checks the following on every clock after reset:
   high.
 
 Plusargs are ``+case=<folder>`` (required), ``+seed=N`` (default 1), ``+grant=P`` (percent of
-clocks granted, 50 to 100), ``+load_gap=P`` and ``+read_gap=P`` (0 to 90) and
-``+watchdog=N``. The default watchdog is 20,000 clocks plus 4·(I + 1)·(256 + 32·mb) + 4·nb clocks
-for each codeword, where I is its iteration limit.
+clocks granted, 50 to 100), ``+load_gap=P`` and ``+read_gap=P`` (0 to 90), ``+hold=P`` (percent
+of codewords whose results wait, default 25) and ``+watchdog=N``. The default watchdog is 20,000
+clocks plus 4·(I + 1)·(256 + 32·mb) + 4·nb + 20,000 clocks for each codeword, where I is its
+iteration limit.
 
 Pool testbench
 --------------
@@ -86,7 +89,11 @@ cores and an order queue of 8, and one model for each port.
 A run goes as follows. The testbench reads ``tb.txt``, ``in.txt`` and ``out.txt`` and stops with a
 failure if a file is missing or holds a line it cannot parse. It holds ``rst_n`` low for 20
 clocks, releases it between clock edges and starts ``apb.txt`` in the first clock after the
-release. When ``apb.txt`` is done it starts the input and the output backpressure together. After
+release. When ``apb.txt`` is done it starts the input and the output backpressure together.
+While packets flow, the APB master reads a register or a table entry every 1 to 100 clocks:
+``ID`` (compared with its value), ``STATUS`` and ``PROF_BUSY`` (no ``pslverr``), and table entries
+that ``apb.txt`` wrote (compared in their fields). Table reads are always allowed and take a core's
+table port for a clock, which must change no output bit. After
 the last expected output beat has been checked it polls ``STATUS.IDLE`` until it reads 1, runs
 ``final.txt``, reads ``IRQ_STATUS`` and ``IRQ_ENABLE`` and compares ``irq`` with the enabled
 causes. The run passes only if every check passed and every expected beat was checked, and then

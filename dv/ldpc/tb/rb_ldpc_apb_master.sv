@@ -24,7 +24,13 @@ module rb_ldpc_apb_master
   int  errors = 0;
   int  transfers = 0;
   time last_end = 0;
+
+  // table entries written without pslverr, for the reads in traffic
+  bit  [31:0] table_written [bit [13:0]];
   bit  after_reset = 1;
+
+  `include "rb_ldpc_defs.vh"
+  `include "rb_ldpc_regs.vh"
 
   initial begin
     paddr   = '0;
@@ -94,6 +100,7 @@ module rb_ldpc_apb_master
       fail($sformatf("write 0x%04h = 0x%08h: pslverr %0d, expected %0d", address, data, error,
                      want_error));
     end
+    if (!want_error && address >= LDPC_REG_TABLE_BASE) table_written[address] = data;
   endtask
 
   // Read and compare the masked value; no pslverr expected.

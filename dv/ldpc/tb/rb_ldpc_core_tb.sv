@@ -7,6 +7,7 @@ module rb_ldpc_core_tb;
 
   localparam int TableSize = 1 << LDPC_TADDR_W;
   localparam int MaxErrors = 40;
+  localparam int HoldClocks = 20000;
 
   // one codeword of core.txt
   typedef struct {
@@ -63,6 +64,7 @@ module rb_ldpc_core_tb;
   int                             read_gap_percent = 30;
   int                             reread_percent = 10;
   int                             done_with_read_percent = 30;
+  int                             hold_percent = 25;
   longint                         watchdog_clocks = 0;
 
   // random streams
@@ -404,6 +406,9 @@ module rb_ldpc_core_tb;
       codeword_t word;
       bit done_with_read;
       word = codewords[n];
+      // Now and then leave the results unread for a while, so that the core fills both of its
+      // output slots and stops.
+      if (chance(ReadStream, hold_percent)) repeat (draw(ReadStream, HoldClocks)) @(posedge clk);
       do @(posedge clk); while (res_valid_o !== 1'b1);
       if (res_status_o !== word.status) begin
         fail($sformatf("codeword %0d: res_status 0x%05h, expected 0x%05h", n, res_status_o,
@@ -491,9 +496,11 @@ module rb_ldpc_core_tb;
     if ($value$plusargs("grant=%d", percent)) grant_percent = percent;
     if ($value$plusargs("load_gap=%d", percent)) load_gap_percent = percent;
     if ($value$plusargs("read_gap=%d", percent)) read_gap_percent = percent;
+    if ($value$plusargs("hold=%d", percent)) hold_percent = percent;
     void'($value$plusargs("watchdog=%d", watchdog_clocks));
     if (grant_percent < 50 || grant_percent > 100 || load_gap_percent < 0 ||
-        load_gap_percent > 90 || read_gap_percent < 0 || read_gap_percent > 90) begin
+        load_gap_percent > 90 || read_gap_percent < 0 || read_gap_percent > 90 ||
+        hold_percent < 0 || hold_percent > 100) begin
       fail("grants below 50% or gaps above 90%");
       finish_run();
     end
@@ -514,11 +521,12 @@ module rb_ldpc_core_tb;
       watchdog_clocks = 20000;
       foreach (codewords[n]) begin
         watchdog_clocks += 4 * (longint'(codewords[n].iterations) + 1) *
-            (LDPC_ENTRIES + 32 * longint'(codewords[n].mb)) + 4 * codewords[n].nb;
+            (LDPC_ENTRIES + 32 * longint'(codewords[n].mb)) + 4 * codewords[n].nb + longint'(HoldClocks);
       end
     end
-    $display("core_tb: case %s, seed %0d, grants %0d%%, load gaps %0d%%, read gaps %0d%%, watchdog %0d clocks",
-             case_dir, seed, grant_percent, load_gap_percent, read_gap_percent, watchdog_clocks);
+    $display("core_tb: case %s, seed %0d, grants %0d%%, load gaps %0d%%, read gaps %0d%%, holds %0d%%, watchdog %0d clocks",
+             case_dir, seed, grant_percent, load_gap_percent, read_gap_percent, hold_percent,
+             watchdog_clocks);
 
     // Release reset between clock edges, then load and read from the first clock.
     repeat (ResetClocks) @(posedge clk);

@@ -41,6 +41,13 @@ module rb_ldpc_tb;
   longint         out_hold = 0;
   longint         watchdog_clocks = 0;
   int             reset_at = 0;
+
+  // register reads in traffic
+  localparam bit [31:0] TableFields = 32'h0001_3F1F;
+  int unsigned    read_state;
+  bit             reads_stop = 0;
+  bit             reads_running = 0;
+  int             reads_done = 0;
   int             tb_errors = 0;
   bit             finished = 0;
   int             reset_edges = 0;
@@ -202,6 +209,41 @@ module rb_ldpc_tb;
     end
   end
 
+  function automatic int roll(input int limit);
+    read_state = rb_tb_pkg::next_random(read_state);
+    return int'(read_state % $unsigned(limit));
+  endfunction
+
+  // Read registers and written table entries at random while packets flow: reads are always
+  // allowed, and a table read takes a core's table port for a clock without changing any result.
+  task automatic read_in_traffic();
+    bit [13:0] entries[$];
+    reads_running = 1;
+    foreach (u_apb.table_written[address]) entries.push_back(address);
+    while (!reads_stop) begin
+      int pick;
+      repeat (1 + roll(100)) @(posedge clk);
+      if (reads_stop) break;
+      pick = roll(4);
+      if (pick == 0) u_apb.check(LDPC_REG_ID, LDPC_ID_VALUE, 32'hFFFF_FFFF);
+      else if (pick == 1) u_apb.check(LDPC_REG_STATUS, 32'h0, 32'h0);
+      else if (pick == 2) u_apb.check(LDPC_REG_PROF_BUSY, 32'h0, 32'h0);
+      else if (entries.size() > 0) begin
+        bit [13:0] address;
+        address = entries[roll(entries.size())];
+        u_apb.check(address, u_apb.table_written[address] & TableFields, TableFields);
+      end
+      reads_done++;
+    end
+    reads_running = 0;
+  endtask
+
+  task automatic stop_reads();
+    reads_stop = 1;
+    while (reads_running) @(posedge clk);
+    reads_stop = 0;
+  endtask
+
   // irq must equal the OR of the enabled causes.
   task automatic check_irq();
     bit [31:0] causes;
@@ -251,6 +293,7 @@ module rb_ldpc_tb;
     end
     u_src.random_state = $unsigned(seed) * 32'd2654435761 + 32'd1;
     u_sink.random_state = $unsigned(seed) * 32'd2246822519 + 32'd2;
+    read_state = $unsigned(seed) * 32'd3266489917 + 32'd3;
     u_src.idle_percent = in_idle;
     u_sink.busy_percent = out_busy;
     u_sink.hold_clocks = out_hold;
@@ -279,8 +322,10 @@ module rb_ldpc_tb;
       u_sink.enabled = 1;
       fork
         u_src.play();
+        read_in_traffic();
       join_none
       do @(posedge clk); while (u_src.beats_sent < reset_beats && u_src.playing);
+      stop_reads();
       @(negedge clk);
       rst_n = 1'b0;
       u_src.stop_request = 1;
@@ -304,9 +349,14 @@ module rb_ldpc_tb;
     u_sink.enabled = 1;
     fork
       u_src.play();
-      while (!u_sink.done()) @(posedge clk);
+      read_in_traffic();
+      begin
+        while (!u_sink.done()) @(posedge clk);
+        stop_reads();
+      end
     join
-    $display("tb: last output beat checked at clock %0d", cycle);
+    $display("tb: last output beat checked at clock %0d, %0d register reads in traffic", cycle,
+             reads_done);
 
     // Wait for an idle pool, then run the final checks.
     u_apb.poll(LDPC_REG_STATUS, 32'h1 << LDPC_STATUS_IDLE, 32'h1 << LDPC_STATUS_IDLE);
