@@ -33,11 +33,14 @@ guide, Unit interfaces) as the pool's units would.
        then raises ``ld_start_i`` for one clock with the codeword's parameters on
        ``ld_params_i``. Idle clocks carry random data and columns.
    * - results
-     - waits for ``res_valid_o``, compares ``res_status_o`` with the ``E`` line, then reads the
+     - waits for ``res_valid_o``, for a quarter of the codewords after leaving the results
+       unread for up to 20,000 clocks so that the core fills both output slots and stops. It
+       compares ``res_status_o`` with the ``E`` line, then reads the
        information beats in order through ``res_rd_i`` and ``res_beat_i`` with random idle clocks
        (30% by default) and, now and then, an extra read of a random beat. It compares each
-       ``res_data_o`` in the clock after its read with the ``B`` line, then pops the codeword
-       with ``res_done_i`` after a random delay.
+       ``res_data_o`` in the clock after its read with the ``B`` line. It pops the codeword with
+       ``res_done_i`` in the clock of the last read for 30% of the codewords, and after the last
+       beat's data and a random delay for the others.
 
 The testbench also checks the following on every clock after reset:
 
@@ -55,9 +58,10 @@ The testbench also checks the following on every clock after reset:
   high.
 
 Plusargs are ``+case=<folder>`` (required), ``+seed=N`` (default 1), ``+grant=P`` (percent of
-clocks granted, 50 to 100), ``+load_gap=P`` and ``+read_gap=P`` (0 to 90) and
-``+watchdog=N``. The default watchdog is 20,000 clocks plus 4·(I + 1)·(256 + 32·mb) + 4·nb clocks
-for each codeword, where I is its iteration limit.
+clocks granted, 50 to 100), ``+load_gap=P`` and ``+read_gap=P`` (0 to 90), ``+hold=P`` (percent
+of codewords whose results wait, default 25) and ``+watchdog=N``. The default watchdog is 20,000
+clocks plus 4·(I + 1)·(256 + 32·mb) + 4·nb + 20,000 clocks for each codeword, where I is its
+iteration limit.
 
 Pool testbench
 --------------
@@ -85,7 +89,11 @@ cores and an order queue of 8, and one model for each port.
 A run goes as follows. The testbench reads ``tb.txt``, ``in.txt`` and ``out.txt`` and stops with a
 failure if a file is missing or holds a line it cannot parse. It holds ``rst_n`` low for 20
 clocks, releases it between clock edges and starts ``apb.txt`` in the first clock after the
-release. When ``apb.txt`` is done it starts the input and the output backpressure together. After
+release. When ``apb.txt`` is done it starts the input and the output backpressure together.
+While packets flow, the APB master reads a register or a table entry every 1 to 100 clocks:
+``ID`` (compared with its value), ``STATUS`` and ``PROF_BUSY`` (no ``pslverr``), and table entries
+that ``apb.txt`` wrote (compared in their fields). Table reads are always allowed and take a core's
+table port for a clock, which must change no output bit. After
 the last expected output beat has been checked it polls ``STATUS.IDLE`` until it reads 1, runs
 ``final.txt``, reads ``IRQ_STATUS`` and ``IRQ_ENABLE`` and compares ``irq`` with the enabled
 causes. The run passes only if every check passed and every expected beat was checked, and then
@@ -112,7 +120,16 @@ With random initial values in Verilator, a synchronized reset that starts low ha
 in simulation, so the flops behind it take their reset at the first clock edge. The reset check
 therefore starts at the second edge.
 
-Plusargs are ``+case=<folder>`` (required) and ``+seed=N`` (default 1).
+Reset in traffic
+   With ``+reset_at=P`` the testbench resets the pool in traffic once, after P percent of the
+   input beats have been taken. The output beats taken before the reset must match the start of
+   ``out.txt``. It holds ``rst_n`` low for 20 clocks, checks the ports in reset, releases it and
+   runs ``apb.txt`` again from the first clock after the release, because the reset clears every
+   register and disables every profile. It then plays the whole case again and checks it in full,
+   ``final.txt`` included.
+
+Plusargs are ``+case=<folder>`` (required), ``+seed=N`` (default 1) and ``+reset_at=P`` (default
+0, no reset in traffic).
 
 Case files
 ----------
@@ -206,12 +223,110 @@ every run. The testbench seed (``SEED``, default 1) sets the grants, gaps, reads
      - ten reference packets at 10 iterations with 90% output backpressure, so that both cores
        hold finished codewords and the input waits
 
+``ldpc_mixed`` and ``ldpc_both_busy`` also run with a reset after 40% of their input beats, as the
+tests ``<case>.ldpc-reset-verilator`` and ``<case>.ldpc-reset-sim``. In ``ldpc_mixed`` the reset
+comes while packets load, decode and leave. In ``ldpc_both_busy`` it comes while both cores are
+busy and the input waits.
+
 Checkers
 --------
 
-The bound checkers of the units are listed in ``dv/ldpc/sva/rb_ldpc_core_sva.f`` and
-``dv/ldpc/sva/rb_ldpc_sva.f`` and are built into both testbenches, so a failed assertion stops the
-run. Their properties are given here as their designers state them.
+The bound checkers of the units are listed in ``dv/ldpc/sva/rb_ldpc_core_sva.f`` (the core's)
+and ``dv/ldpc/sva/rb_ldpc_sva.f`` (the pool's, which also reads the core's list), and are built
+into the testbenches with assertions on, so a failed assertion fails the run. Their properties are
+given here as their designers state them.
+
+.. list-table:: Core checker (``rb_ldpc_core_chk``)
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - ``a_load_free``
+     - ``ld_we_i`` or ``ld_start_i`` only while ``ld_free_o`` is high
+   * - ``a_free_falls``
+     - ``ld_free_o`` falls only in the clock after ``ld_start_i``
+   * - ``a_table_hold``
+     - a table request not granted is held with the same ``tbl_addr_o`` in the next clock
+   * - ``a_done_valid``
+     - ``res_done_i`` and ``res_rd_i`` only while ``res_valid_o`` is high
+   * - ``a_result_stable``
+     - ``res_valid_o`` and ``res_status_o`` hold until ``res_done_i``
+   * - ``a_busy``
+     - ``busy_o`` is high while ``res_valid_o`` is high or ``ld_free_o`` is low
+   * - ``a_slot_write``, ``a_slot_count``
+     - no write into an output slot that holds a result not yet popped, and the slot count
+       equals the slots held
+   * - ``a_pending_read``
+     - no read of a column that a pending bit (set at a read of the decoding memory, cleared at
+       its write-back) marks as pending. The core stalls and has no bypass.
+   * - ``a_read_write``
+     - no read and write-back of one column in one clock
+   * - ``a_write_pending``
+     - every write-back goes to a column read earlier and not yet written back
+   * - ``a_wb_order``, ``a_wb_first``
+     - write-backs leave one a clock in layer order, and the first of a codeword is block 0 of
+       layer 0
+   * - ``a_diff_bound``, ``a_diff_pointers``
+     - at most 64 entries of the difference buffer reserved, and its pointers agree with that
+       count
+   * - ``a_rq_bound``, ``a_rq_pop``
+     - at most 4 layer results reserved, and none popped from an empty queue
+   * - ``c_pending_wait``, ``c_both_slots``
+     - cover points: a read stalled on a pending column, both output slots full
+
+.. list-table:: Pool checkers
+   :header-rows: 1
+
+   * - checker
+     - properties
+   * - ``rb_ldpc_axis_chk`` on ``s_axis`` and ``m_axis``
+     - ``tvalid`` held until ``tready`` (``a_held``), ``tdata`` and ``tlast`` stable while
+       waiting (``a_stable``), ``s_axis_tready`` and ``m_axis_tvalid`` low in reset
+       (``a_reset``), no unknown handshake or data (``a_known``); cover ``c_stall``
+   * - ``rb_apb_chk`` (the demodulator's, with the port reset)
+     - ``a_access``, ``a_hold``, ``a_known_ready``, ``a_known_response``, ``a_reset``,
+       ``a_release`` (``pready`` low in the two clocks after ``rst_n`` rises), ``a_irq_reset``,
+       ``a_irq_known``. ``a_sweep`` is vacuous here, because its single clock lies inside the
+       synchronizer's reset. Covers ``c_error`` and ``c_wait``.
+   * - ``rb_fifo_chk`` (the demodulator's) on the order queue and the output buffer
+     - ``a_no_overflow``, ``a_no_underflow``, ``a_bound``, ``a_flags``, ``a_count``; covers
+       ``c_full`` and ``c_full_push_pop``, the second unreachable in the pool because nothing
+       pushes into a full queue or buffer
+   * - ``rb_ldpc_pool_chk``
+     - a status beat leaves only while an accepted header is outstanding (``a_no_extra``), an
+       idle pool holds no packet (``a_idle_empty``), information is read only from the core that
+       the order queue's head names, and only for error code 0 (``a_read_head``); cover
+       ``c_both_held``
+   * - ``rb_ldpc_in_chk``
+     - one order queue push per accepted header (``a_one_entry``), none into a full queue
+       (``a_no_overflow``), a loading header goes to a core with ``ld_free`` high
+       (``a_free_core``), a packet starts filling only after its predecessor's last column
+       (``a_restart``), at most Z_max + 16 bytes held for repacking (``a_fill_bound``),
+       ``s_axis_tready`` inside a packet never low two clocks in a row and low only for Z below
+       16 (``a_stall_short``, ``a_stall_z``), and per core: writes only while ``ld_free`` is high
+       (``a_write_free``), columns in order (``a_write_order``), ``ld_start`` after exactly nb
+       writes (``a_start_full``); covers ``c_stall``, ``c_back_to_back``, ``c_header_last``
+   * - ``rb_ldpc_table_chk``
+     - every access answered in the next clock (``a_answer``), no table write to an enabled or
+       busy profile (``a_table_locked``), the register port takes a core's table port one clock
+       at a time (``a_grant``), and per profile: no status beat without a packet in the pool
+       (``a_no_underflow``), ``PROF_BUSY`` equal to a packet count (``a_busy``), parameters
+       unchanged while enabled or busy (``a_params_locked``); cover ``c_port_taken``
+   * - ``rb_ldpc_out_chk``
+     - ``tlast`` on a status beat exactly for a nonzero error code (``a_status_last``), one
+       departure event per packet (``a_status_marked``), ``tlast`` on the ⌈k/128⌉-th
+       information beat (``a_info_last``), a core's status beat only while its ``res_valid`` is
+       high (``a_head_finished``), no pop of an empty order queue (``a_pop``), no push into a
+       full output buffer (``a_buffer``), and per core: ``res_rd`` and ``res_done`` only with
+       ``res_valid`` (``a_read_valid``), ``res_done`` never two clocks in a row
+       (``a_done_once``); covers ``c_same_core``, ``c_full``
+   * - ``rb_ldpc_reg_chk``
+     - every access completes within four clocks of its setup phase (``a_wait``), one table
+       access at a time (``a_one_access``, ``a_done_pending``), ``pready`` only with ``psel``
+       and for one clock (``a_ready_selected``, ``a_ready_once``), an interrupt event sets its
+       bit whatever the W1C write in the same clock (``a_event_sets``), ``irq`` equal to
+       ``|(IRQ_STATUS & IRQ_ENABLE)`` (``a_irq``), ``STAT_PKT_IN`` after ``STAT_CLEAR`` holding
+       only the header of the clearing clock (``a_clear``); cover ``c_clear_event``
 
 Running
 -------
@@ -230,6 +345,8 @@ Running
      - one core case in Verilator or in the simulator
    * - ``make <case>.ldpc-verilator``, ``make <case>.ldpc-sim``
      - one pool case in Verilator or in the simulator
+   * - ``make <case>.ldpc-reset-verilator``, ``make <case>.ldpc-reset-sim``
+     - one pool case with a reset in traffic (``LDPC_RESET_AT``, default 40 percent)
    * - ``make -k ldpc-test``
      - every LDPC test, with a line for each result
    * - ``make test``
@@ -249,8 +366,8 @@ These tests of the plan are not built yet:
   limit 10 and early termination off, with 25% output backpressure over 2 ms, printing core
   occupancy and clocks per iteration, and the latency check of that load.
 - The rewrite of one profile while its packets load and decode and other profiles run.
-- A reset in mid-traffic, and an access in the first clock after that reset. The first clock
-  after the reset at the start of every run is exercised.
+- An input beat offered in the first clock after a reset. The register setup must enable the
+  pool first, so the first beat comes after ``apb.txt``.
 - The output held for 100 µs, then released. ``ldpc_both_busy`` holds the output in 90% of
   clocks at random instead.
 - The frame error rate against the floating-point decoder.

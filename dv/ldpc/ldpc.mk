@@ -3,6 +3,7 @@
 LDPC_RTL_LIST := rtl/rb_ldpc.f
 LDPC_CORE_TB_LIST := dv/ldpc/tb/rb_ldpc_core_tb.f
 LDPC_TB_LIST := dv/ldpc/tb/rb_ldpc_tb.f
+LDPC_LINT_WAIVERS := dv/ldpc/rb_ldpc_lint.vlt
 LDPC_TB_LINT_WAIVERS := dv/ldpc/tb/rb_ldpc_lint_tb.vlt
 LDPC_BUILD := $(BUILD)/ldpc
 LDPC_CORE_BIN := $(LDPC_BUILD)/rb_ldpc_core_tb/rb_ldpc_core_tb
@@ -19,9 +20,15 @@ LDPC_CORE_CASES ?= ldpc_core_shared ldpc_core_full_layer ldpc_core_short_after_l
 	ldpc_core_ref
 LDPC_TOP_CASES ?= ldpc_ref_codes ldpc_mixed ldpc_z_odd ldpc_both_busy
 
-LDPC_VL_TESTS := $(LDPC_CORE_CASES:%=%.ldpc-core-verilator) $(LDPC_TOP_CASES:%=%.ldpc-verilator)
+# Top-level cases also run with a reset after this percentage of their input beats, then again
+# from the register setup in the first clock after the release.
+LDPC_RESET_CASES ?= ldpc_mixed ldpc_both_busy
+LDPC_RESET_AT ?= 40
+
+LDPC_VL_TESTS := $(LDPC_CORE_CASES:%=%.ldpc-core-verilator) $(LDPC_TOP_CASES:%=%.ldpc-verilator) \
+	$(LDPC_RESET_CASES:%=%.ldpc-reset-verilator)
 LDPC_TEST_NAMES := $(LDPC_VL_TESTS) $(LDPC_CORE_CASES:%=%.ldpc-core-sim) \
-	$(LDPC_TOP_CASES:%=%.ldpc-sim)
+	$(LDPC_TOP_CASES:%=%.ldpc-sim) $(LDPC_RESET_CASES:%=%.ldpc-reset-sim)
 TEST_NAMES += $(LDPC_TEST_NAMES)
 COV_TESTS += $(filter-out $(KNOWN_FAIL:%=%.%),$(LDPC_VL_TESTS))
 KNOWN_ISSUE_DOCS += doc/ldpc/verification.rst
@@ -40,17 +47,17 @@ elab: ldpc-elab
 
 ldpc-lint:
 	@echo "lint: LDPC pool in Verilator"
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module rb_ldpc -f $(LDPC_RTL_LIST) -f $(MACRO_LIST)
+	$(VERILATOR) --lint-only -Wall $(LDPC_LINT_WAIVERS) --top-module rb_ldpc -f $(LDPC_RTL_LIST) -f $(MACRO_LIST)
 	@echo "lint: LDPC pool in slang"
 	$(SLANG) --top rb_ldpc -Wextra -Werror -f $(SLANG_WAIVERS) -f $(LDPC_RTL_LIST) -f $(MACRO_LIST)
 	@echo "lint: LDPC core testbench in Verilator"
-	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LDPC_LINT_WAIVERS) $(TB_LINT_WAIVERS) \
 	  $(LDPC_TB_LINT_WAIVERS) --top-module rb_ldpc_core_tb -f $(LDPC_CORE_TB_LIST)
 	@echo "lint: LDPC core testbench in slang"
 	$(SLANG) --top rb_ldpc_core_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) \
 	  -f $(TB_SLANG_WAIVERS) -f $(LDPC_CORE_TB_LIST)
 	@echo "lint: LDPC pool testbench in Verilator"
-	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LDPC_LINT_WAIVERS) $(TB_LINT_WAIVERS) \
 	  $(LDPC_TB_LINT_WAIVERS) --top-module rb_ldpc_tb -f $(LDPC_TB_LIST)
 	@echo "lint: LDPC pool testbench in slang"
 	$(SLANG) --top rb_ldpc_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) \
@@ -105,8 +112,13 @@ $(RESULTS)/%.ldpc-verilator.result: $(LDPC_CASE_BUILD)/%/out.txt $(LDPC_TB_BIN) 
 $(RESULTS)/%.ldpc-sim.result: $(LDPC_CASE_BUILD)/%/out.txt FORCE
 	$(call run_test,$*.ldpc-sim,$(call SIM_RUN,$(LDPC_TB_LIST),rb_ldpc_tb,$(SEED)) +case=$(LDPC_CASE_BUILD)/$* +seed=$(SEED),rb_ldpc_tb)
 
-# One case alone, failing on a mismatch: make <case>.ldpc-core-verilator, <case>.ldpc-core-sim,
-# <case>.ldpc-verilator or <case>.ldpc-sim.
+$(RESULTS)/%.ldpc-reset-verilator.result: $(LDPC_CASE_BUILD)/%/out.txt $(LDPC_TB_BIN) FORCE
+	$(call run_test,$*.ldpc-reset-verilator,$(LDPC_TB_BIN) +case=$(LDPC_CASE_BUILD)/$* +seed=$(SEED) +reset_at=$(LDPC_RESET_AT) $(VL_RUN_FLAGS) $(VL_COV_RUN),rb_ldpc_tb)
+
+$(RESULTS)/%.ldpc-reset-sim.result: $(LDPC_CASE_BUILD)/%/out.txt FORCE
+	$(call run_test,$*.ldpc-reset-sim,$(call SIM_RUN,$(LDPC_TB_LIST),rb_ldpc_tb,$(SEED)) +case=$(LDPC_CASE_BUILD)/$* +seed=$(SEED) +reset_at=$(LDPC_RESET_AT),rb_ldpc_tb)
+
+# One case alone, failing on a mismatch: make <case>.<kind> with the kinds above.
 %.ldpc-core-verilator: $(RESULTS)/%.ldpc-core-verilator.result
 	@grep -qx PASS $<
 
@@ -117,6 +129,12 @@ $(RESULTS)/%.ldpc-sim.result: $(LDPC_CASE_BUILD)/%/out.txt FORCE
 	@grep -qx PASS $<
 
 %.ldpc-sim: $(RESULTS)/%.ldpc-sim.result
+	@grep -qx PASS $<
+
+%.ldpc-reset-verilator: $(RESULTS)/%.ldpc-reset-verilator.result
+	@grep -qx PASS $<
+
+%.ldpc-reset-sim: $(RESULTS)/%.ldpc-reset-sim.result
 	@grep -qx PASS $<
 
 # Every LDPC test, with a line per result: make -k ldpc-test.

@@ -25,6 +25,13 @@ module rb_ldpc_apb_master
   int  transfers = 0;
   time last_end = 0;
 
+  // table entries written without pslverr, for the reads in traffic
+  bit  [31:0] table_written [bit [13:0]];
+  bit  after_reset = 1;
+
+  `include "rb_ldpc_defs.vh"
+  `include "rb_ldpc_regs.vh"
+
   initial begin
     paddr   = '0;
     psel    = 1'b0;
@@ -43,7 +50,7 @@ module rb_ldpc_apb_master
                           output bit [31:0] read_data, output bit error);
     int wait_clocks;
     int limit;
-    limit = (transfers == 0) ? first_ready_limit : ready_limit;
+    limit = after_reset ? first_ready_limit : ready_limit;
     while (rst_n !== 1'b1) @(posedge clk);
 
     // Leave an idle clock after the previous transfer. Verilator can commit two nonblocking
@@ -80,6 +87,7 @@ module rb_ldpc_apb_master
     penable <= 1'b0;
     pwrite  <= 1'b0;
     last_end = $time;
+    after_reset = 0;
     transfers++;
   endtask
 
@@ -92,6 +100,7 @@ module rb_ldpc_apb_master
       fail($sformatf("write 0x%04h = 0x%08h: pslverr %0d, expected %0d", address, data, error,
                      want_error));
     end
+    if (!want_error && address >= LDPC_REG_TABLE_BASE) table_written[address] = data;
   endtask
 
   // Read and compare the masked value; no pslverr expected.

@@ -7,6 +7,7 @@ module rb_ldpc_core_tb;
 
   localparam int TableSize = 1 << LDPC_TADDR_W;
   localparam int MaxErrors = 40;
+  localparam int HoldClocks = 20000;
 
   // one codeword of core.txt
   typedef struct {
@@ -62,6 +63,8 @@ module rb_ldpc_core_tb;
   int                             load_gap_percent = 20;
   int                             read_gap_percent = 30;
   int                             reread_percent = 10;
+  int                             done_with_read_percent = 30;
+  int                             hold_percent = 25;
   longint                         watchdog_clocks = 0;
 
   // random streams
@@ -87,6 +90,8 @@ module rb_ldpc_core_tb;
   int                             read_base = 0;
   bit                             data_pending = 0;
   int                             data_index = 0;
+  int                             data_codeword = 0;
+  int                             data_base = 0;
   longint                         starts = 0;
   longint                         dones = 0;
   bit                             partial_load = 0;
@@ -344,8 +349,8 @@ module rb_ldpc_core_tb;
       // data of the read in the previous clock
       if (data_pending) begin
         if (res_data_o !== beats[data_index]) begin
-          fail($sformatf("codeword %0d beat %0d: res_data 0x%032h, expected 0x%032h", reading,
-                         data_index - read_base, res_data_o, beats[data_index]));
+          fail($sformatf("codeword %0d beat %0d: res_data 0x%032h, expected 0x%032h",
+                         data_codeword, data_index - data_base, res_data_o, beats[data_index]));
         end
         beats_checked++;
       end
@@ -353,6 +358,8 @@ module rb_ldpc_core_tb;
     free_before = ld_free_o === 1'b1;
     start_before = ld_start_i;
     data_pending = res_rd_i;
+    data_codeword = reading;
+    data_base = read_base;
     data_index = read_base + int'(res_beat_i);
     if (ld_we_i) partial_load = 1;
     if (ld_start_i) begin
@@ -397,7 +404,11 @@ module rb_ldpc_core_tb;
   task automatic read_results();
     foreach (codewords[n]) begin
       codeword_t word;
+      bit done_with_read;
       word = codewords[n];
+      // Now and then leave the results unread for a while, so that the core fills both of its
+      // output slots and stops.
+      if (chance(ReadStream, hold_percent)) repeat (draw(ReadStream, HoldClocks)) @(posedge clk);
       do @(posedge clk); while (res_valid_o !== 1'b1);
       if (res_status_o !== word.status) begin
         fail($sformatf("codeword %0d: res_status 0x%05h, expected 0x%05h", n, res_status_o,
@@ -407,7 +418,9 @@ module rb_ldpc_core_tb;
       held_status = res_status_o;
       read_base   = word.first_beat;
 
-      // read the beats in order, now and then a random one again
+      // Read the beats in order, now and then a random one again. Pop the codeword with its last
+      // read at random, which is as legal as a pop after the data.
+      done_with_read = word.beats > 0 && chance(ReadStream, done_with_read_percent);
       for (int beat = 0; beat < word.beats; beat++) begin
         while (chance(ReadStream, read_gap_percent)) begin
           res_rd_i <= 1'b0;
@@ -420,15 +433,18 @@ module rb_ldpc_core_tb;
         end
         res_rd_i   <= 1'b1;
         res_beat_i <= LDPC_OUT_BEAT_W'(beat);
+        if (done_with_read && beat == word.beats - 1) res_done_i <= 1'b1;
         @(posedge clk);
       end
       res_rd_i <= 1'b0;
-      @(posedge clk);
 
       // pop it
-      while (chance(ReadStream, read_gap_percent)) @(posedge clk);
-      res_done_i <= 1'b1;
-      @(posedge clk);
+      if (!done_with_read) begin
+        @(posedge clk);
+        while (chance(ReadStream, read_gap_percent)) @(posedge clk);
+        res_done_i <= 1'b1;
+        @(posedge clk);
+      end
       res_done_i <= 1'b0;
       reading = -1;
       checked++;
@@ -480,9 +496,11 @@ module rb_ldpc_core_tb;
     if ($value$plusargs("grant=%d", percent)) grant_percent = percent;
     if ($value$plusargs("load_gap=%d", percent)) load_gap_percent = percent;
     if ($value$plusargs("read_gap=%d", percent)) read_gap_percent = percent;
+    if ($value$plusargs("hold=%d", percent)) hold_percent = percent;
     void'($value$plusargs("watchdog=%d", watchdog_clocks));
     if (grant_percent < 50 || grant_percent > 100 || load_gap_percent < 0 ||
-        load_gap_percent > 90 || read_gap_percent < 0 || read_gap_percent > 90) begin
+        load_gap_percent > 90 || read_gap_percent < 0 || read_gap_percent > 90 ||
+        hold_percent < 0 || hold_percent > 100) begin
       fail("grants below 50% or gaps above 90%");
       finish_run();
     end
@@ -503,11 +521,12 @@ module rb_ldpc_core_tb;
       watchdog_clocks = 20000;
       foreach (codewords[n]) begin
         watchdog_clocks += 4 * (longint'(codewords[n].iterations) + 1) *
-            (LDPC_ENTRIES + 32 * longint'(codewords[n].mb)) + 4 * codewords[n].nb;
+            (LDPC_ENTRIES + 32 * longint'(codewords[n].mb)) + 4 * codewords[n].nb + longint'(HoldClocks);
       end
     end
-    $display("core_tb: case %s, seed %0d, grants %0d%%, load gaps %0d%%, read gaps %0d%%, watchdog %0d clocks",
-             case_dir, seed, grant_percent, load_gap_percent, read_gap_percent, watchdog_clocks);
+    $display("core_tb: case %s, seed %0d, grants %0d%%, load gaps %0d%%, read gaps %0d%%, holds %0d%%, watchdog %0d clocks",
+             case_dir, seed, grant_percent, load_gap_percent, read_gap_percent, hold_percent,
+             watchdog_clocks);
 
     // Release reset between clock edges, then load and read from the first clock.
     repeat (ResetClocks) @(posedge clk);
