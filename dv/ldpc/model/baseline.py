@@ -15,19 +15,23 @@ import packets
 TARGET_FER = 0.01
 MARGIN_DB = 0.3
 GRIDS = {
-    "r12_n2048": [1.2, 1.4, 1.6, 1.8, 2.0, 2.2, 2.4, 2.6],
-    "r34_n2048": [2.4, 2.6, 2.8, 3.0, 3.2, 3.4, 3.6, 3.8],
-    "r23_n1536": [1.8, 2.0, 2.2, 2.4, 2.6, 2.8, 3.0, 3.2],
-    "r56_n1536": [3.0, 3.2, 3.4, 3.6, 3.8, 4.0, 4.2, 4.4],
+    "r12_n2048": [1.4, 1.5, 1.6, 1.7, 1.8, 1.9, 2.0, 2.1, 2.2, 2.3, 2.4, 2.5],
+    "r34_n2048": [2.4, 2.5, 2.6, 2.7, 2.8, 2.9, 3.0, 3.1, 3.2, 3.3, 3.4],
+    "r23_n1536": [2.0, 2.1, 2.2, 2.3, 2.4, 2.5, 2.6, 2.7, 2.8, 2.9, 3.0],
+    "r56_n1536": [3.3, 3.4, 3.5, 3.6, 3.7, 3.8, 3.9, 4.0, 4.1, 4.2, 4.3],
 }
 
 
-def crossing(points, rates):
-    """Eb/N0 where the frame error rate falls through the target, by log-linear interpolation."""
+def crossing(points, rates, frames):
+    """Eb/N0 where the frame error rate falls through the target, by log-linear interpolation.
+
+    A point without errors counts as half an error, which moves the crossing to higher Eb/N0.
+    """
+    rates = [max(rate, 0.5 / frames) for rate in rates]
     for (x0, y0), (x1, y1) in zip(zip(points, rates), zip(points[1:], rates[1:])):
         if y0 >= TARGET_FER > y1:
-            low = np.log10(max(y1, 1e-6))
-            return x0 + (x1 - x0) * (np.log10(y0) - np.log10(TARGET_FER)) / (np.log10(y0) - low)
+            fraction = (np.log10(y0) - np.log10(TARGET_FER)) / (np.log10(y0) - np.log10(y1))
+            return x0 + (x1 - x0) * fraction
     return None
 
 
@@ -59,8 +63,8 @@ def run(name, frames, iterations, offset, batch, rng):
         print("  %.2f dB: floating FER %.4f, bit-true FER %.4f (%.0f s)"
               % (ebn0, float_rates[-1], fixed_rates[-1], time.time() - start))
         sys.stdout.flush()
-    float_point = crossing(grid, float_rates)
-    fixed_point = crossing(grid, fixed_rates)
+    float_point = crossing(grid, float_rates, frames)
+    fixed_point = crossing(grid, fixed_rates, frames)
     if float_point is None or fixed_point is None:
         print("  FER %.2f not crossed inside the grid" % TARGET_FER)
         return False
@@ -72,7 +76,8 @@ def run(name, frames, iterations, offset, batch, rng):
 
 def main():
     parser = argparse.ArgumentParser(description="Frame error rate of the LDPC decoders.")
-    parser.add_argument("codes", nargs="*", default=["r12_n2048", "r34_n2048"])
+    parser.add_argument("codes", nargs="*", default=["r12_n2048", "r34_n2048"],
+                        help="reference codes, each optionally as name:offset")
     parser.add_argument("--frames", type=int, default=2000)
     parser.add_argument("--iterations", type=int, default=10)
     parser.add_argument("--offset", type=int, default=1)
@@ -80,8 +85,11 @@ def main():
     parser.add_argument("--seed", type=int, default=5)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    results = [run(name, args.frames, args.iterations, args.offset, args.batch, rng)
-               for name in args.codes]
+    results = []
+    for item in args.codes:
+        name, _, offset = item.partition(":")
+        offset = int(offset) if offset else args.offset
+        results.append(run(name, args.frames, args.iterations, offset, args.batch, rng))
     if all(results):
         print("PASS ldpc_baseline")
         return 0

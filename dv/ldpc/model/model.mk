@@ -15,7 +15,7 @@ ldpc_model.ldpc-selftest: $(RESULTS)/ldpc_model.ldpc-selftest.result
 
 # Frame error rates of the floating-point and bit-true decoders, about 15 minutes
 ldpc-model-fer:
-	$(PYTHON) $(LDPC_MODEL_DIR)/baseline.py r12_n2048 r34_n2048
+	$(PYTHON) $(LDPC_MODEL_DIR)/baseline.py r12_n2048:2 r34_n2048:1
 
 ldpc-codes:
 	$(PYTHON) scripts/gen_ldpc_codes.py
