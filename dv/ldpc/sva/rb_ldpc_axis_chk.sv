@@ -10,6 +10,14 @@ module rb_ldpc_axis_chk #(
     input logic         tlast
 );
 
+  logic clocked;
+
+  // A synchronized reset that starts low from a random initial state has no falling edge, so the
+  // block's flops are first cleared at the first clock edge. The reset checks start after it.
+  initial clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   // a beat is held until taken
   a_held :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid)
@@ -22,7 +30,7 @@ module rb_ldpc_axis_chk #(
   // the pool side takes or offers nothing in reset
   if (SINK) begin : g_sink
     a_reset :
-    assert property (@(posedge clk) !rst_n |-> !tready)
+    assert property (@(posedge clk) clocked && !rst_n |-> !tready)
     else $error("%m: tready high in reset");
 
     a_known :
@@ -30,7 +38,7 @@ module rb_ldpc_axis_chk #(
     else $error("%m: tready unknown");
   end else begin : g_source
     a_reset :
-    assert property (@(posedge clk) !rst_n |-> !tvalid)
+    assert property (@(posedge clk) clocked && !rst_n |-> !tvalid)
     else $error("%m: tvalid high in reset");
 
     a_known :

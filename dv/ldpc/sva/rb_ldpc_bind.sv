@@ -21,14 +21,10 @@ bind rb_ldpc rb_ldpc_axis_chk #(
     .tlast (m_axis_tlast)
 );
 
-// The pool has no statistics sweep: its one clock falls inside the synchronizer's reset, and the
-// release is checked at the port's own reset, as the specification states it.
-bind rb_ldpc rb_apb_chk #(
-    .SWEEP_CLOCKS(1)
-) u_apb_chk (
+bind rb_ldpc rb_ldpc_apb_chk u_apb_chk (
     .clk    (clk),
-    .rst_n  (rst_n),
-    .paddr  ({2'b00, paddr}),
+    .rst_n  (rst_sync_n),
+    .paddr  (paddr),
     .psel   (psel),
     .penable(penable),
     .pwrite (pwrite),

@@ -1,7 +1,5 @@
 // Register unit checker
-module rb_ldpc_reg_chk #(
-    parameter int MAX_WAIT = 4
-) (
+module rb_ldpc_reg_chk (
     input logic       clk,
     input logic       rst_n,
     input logic       psel,
@@ -18,20 +16,6 @@ module rb_ldpc_reg_chk #(
     input logic [31:0] pkt_in,
     input logic       hdr_accept
 );
-
-  int unsigned waited;
-
-  // count clocks since the setup phase
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) waited <= 0;
-    else if (psel && !penable) waited <= 0;
-    else if (psel && penable && !pready) waited <= waited + 1;
-  end
-
-  // Completion within four clocks of the setup phase: at most three access clocks without pready.
-  a_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |-> waited < MAX_WAIT - 1)
-  else $error("%m: APB access not completed within %0d clocks of its setup", MAX_WAIT);
 
   // one profile or table access at a time, each answered once
   a_one_access :

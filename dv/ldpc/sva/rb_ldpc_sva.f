@@ -1,7 +1,7 @@
 +incdir+rtl/include
 dv/sva/rb_fifo_chk.sv
 dv/ldpc/sva/rb_ldpc_axis_chk.sv
-dv/sva/rb_apb_chk.sv
+dv/ldpc/sva/rb_ldpc_apb_chk.sv
 dv/ldpc/sva/rb_ldpc_pool_chk.sv
 dv/ldpc/sva/rb_ldpc_in_chk.sv
 dv/ldpc/sva/rb_ldpc_table_chk.sv
