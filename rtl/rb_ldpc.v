@@ -32,63 +32,65 @@ module rb_ldpc #(
 
   localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  wire                                rst_sync_n;
+  wire                                    rst_sync_n;
 
   // input to cores
-  wire [                   CORES-1:0] ld_free;
-  wire [                   CORES-1:0] ld_we;
-  wire [              LDPC_COL_W-1:0] ld_col;
-  wire [           LDPC_COLUMN_W-1:0] ld_data;
-  wire [                   CORES-1:0] ld_start;
-  wire [              LDPC_PAR_W-1:0] ld_params;
+  wire [                       CORES-1:0] ld_free;
+  wire [                       CORES-1:0] ld_we;
+  wire [                  LDPC_COL_W-1:0] ld_col;
+  wire [               LDPC_COLUMN_W-1:0] ld_data;
+  wire [                       CORES-1:0] ld_start;
+  wire [                  LDPC_PAR_W-1:0] ld_params;
 
   // cores to table copies
-  wire [                   CORES-1:0] tbl_req;
-  wire [      CORES*LDPC_TADDR_W-1:0] tbl_addr;
-  wire [                   CORES-1:0] tbl_gnt;
-  wire [         CORES*LDPC_TE_W-1:0] tbl_data;
+  wire [                       CORES-1:0] tbl_req;
+  wire [          CORES*LDPC_TADDR_W-1:0] tbl_addr;
+  wire [                       CORES-1:0] tbl_gnt;
+  wire [             CORES*LDPC_TE_W-1:0] tbl_data;
 
   // cores to output
-  wire [                   CORES-1:0] res_valid;
-  wire [        CORES*LDPC_RES_W-1:0] res_status;
-  wire [                   CORES-1:0] res_rd;
-  wire [         LDPC_OUT_BEAT_W-1:0] res_beat;
-  wire [       CORES*LDPC_BEAT_W-1:0] res_data;
-  wire [                   CORES-1:0] res_done;
-  wire [                   CORES-1:0] core_busy;
+  wire [                       CORES-1:0] res_valid;
+  wire [            CORES*LDPC_RES_W-1:0] res_status;
+  wire [                       CORES-1:0] res_rd;
+  wire [             LDPC_OUT_BEAT_W-1:0] res_beat;
+  wire [           CORES*LDPC_BEAT_W-1:0] res_data;
+  wire [                       CORES-1:0] res_done;
+  wire [                       CORES-1:0] core_busy;
 
   // order queue
-  wire                                oq_push;
-  wire [               LDPC_OQ_W-1:0] oq_push_data;
-  wire                                oq_pop;
-  wire                                oq_valid;
-  wire                                oq_full;
-  wire [               LDPC_OQ_W-1:0] oq_data;
-  wire [                 COUNT_W-1:0] oq_count;
+  wire                                    oq_push;
+  wire [                   LDPC_OQ_W-1:0] oq_push_data;
+  wire                                    oq_pop;
+  wire                                    oq_valid;
+  wire                                    oq_full;
+  wire [                   LDPC_OQ_W-1:0] oq_data;
+  wire [                     COUNT_W-1:0] oq_count;
 
   // profiles and packets in the pool
-  wire                                ctrl_enable;
-  wire [           LDPC_PROFILES-1:0] prof_enable;
-  wire [LDPC_PROFILES*LDPC_PAR_W-1:0] prof_params;
-  wire [           LDPC_PROFILES-1:0] prof_busy;
-  wire                                hdr_accept;
-  wire [             LDPC_PROF_W-1:0] hdr_prof;
-  wire                                st_depart;
-  wire [             LDPC_PROF_W-1:0] st_prof;
-  wire [              LDPC_ERR_W-1:0] st_err;
-  wire                                st_parity;
-  wire [             LDPC_ITER_W-1:0] st_iter;
-  wire                                in_idle;
-  wire                                out_idle;
+  wire                                    ctrl_enable;
+  wire [               LDPC_PROFILES-1:0] prof_enable;
+  wire [    LDPC_PROFILES*LDPC_PAR_W-1:0] prof_params;
+  wire [LDPC_PROFILES*LDPC_IN_BEAT_W-1:0] prof_last_beat;
+  wire [      LDPC_PROFILES*LDPC_K_W-1:0] prof_k;
+  wire [               LDPC_PROFILES-1:0] prof_busy;
+  wire                                    hdr_accept;
+  wire [                 LDPC_PROF_W-1:0] hdr_prof;
+  wire                                    st_depart;
+  wire [                 LDPC_PROF_W-1:0] st_prof;
+  wire [                  LDPC_ERR_W-1:0] st_err;
+  wire                                    st_parity;
+  wire [                 LDPC_ITER_W-1:0] st_iter;
+  wire                                    in_idle;
+  wire                                    out_idle;
 
   // register access to the table unit
-  wire                                acc_req;
-  wire                                acc_write;
-  wire [         LDPC_APB_ADDR_W-1:2] acc_addr;
-  wire [                        31:0] acc_wdata;
-  wire                                acc_done;
-  wire [                        31:0] acc_rdata;
-  wire                                acc_err;
+  wire                                    acc_req;
+  wire                                    acc_write;
+  wire [             LDPC_APB_ADDR_W-1:2] acc_addr;
+  wire [                            31:0] acc_wdata;
+  wire                                    acc_done;
+  wire [                            31:0] acc_rdata;
+  wire                                    acc_err;
 
   rb_rst_sync u_rst_sync (
       .clk         (clk),
@@ -99,27 +101,29 @@ module rb_ldpc #(
   rb_ldpc_in #(
       .CORES(CORES)
   ) u_in (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .s_axis_tvalid_i(s_axis_tvalid),
-      .s_axis_tready_o(s_axis_tready),
-      .s_axis_tdata_i (s_axis_tdata),
-      .s_axis_tlast_i (s_axis_tlast),
-      .ctrl_enable_i  (ctrl_enable),
-      .prof_enable_i  (prof_enable),
-      .prof_params_i  (prof_params),
-      .hdr_accept_o   (hdr_accept),
-      .hdr_prof_o     (hdr_prof),
-      .oq_full_i      (oq_full),
-      .oq_push_o      (oq_push),
-      .oq_data_o      (oq_push_data),
-      .ld_free_i      (ld_free),
-      .ld_we_o        (ld_we),
-      .ld_col_o       (ld_col),
-      .ld_data_o      (ld_data),
-      .ld_start_o     (ld_start),
-      .ld_params_o    (ld_params),
-      .idle_o         (in_idle)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .s_axis_tvalid_i (s_axis_tvalid),
+      .s_axis_tready_o (s_axis_tready),
+      .s_axis_tdata_i  (s_axis_tdata),
+      .s_axis_tlast_i  (s_axis_tlast),
+      .ctrl_enable_i   (ctrl_enable),
+      .prof_enable_i   (prof_enable),
+      .prof_params_i   (prof_params),
+      .prof_last_beat_i(prof_last_beat),
+      .prof_k_i        (prof_k),
+      .hdr_accept_o    (hdr_accept),
+      .hdr_prof_o      (hdr_prof),
+      .oq_full_i       (oq_full),
+      .oq_push_o       (oq_push),
+      .oq_data_o       (oq_push_data),
+      .ld_free_i       (ld_free),
+      .ld_we_o         (ld_we),
+      .ld_col_o        (ld_col),
+      .ld_data_o       (ld_data),
+      .ld_start_o      (ld_start),
+      .ld_params_o     (ld_params),
+      .idle_o          (in_idle)
   );
 
   rb_fifo #(
@@ -170,26 +174,28 @@ module rb_ldpc #(
       .CORES      (CORES),
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_table (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .acc_req_i    (acc_req),
-      .acc_write_i  (acc_write),
-      .acc_addr_i   (acc_addr),
-      .acc_wdata_i  (acc_wdata),
-      .acc_done_o   (acc_done),
-      .acc_rdata_o  (acc_rdata),
-      .acc_err_o    (acc_err),
-      .prof_enable_o(prof_enable),
-      .prof_params_o(prof_params),
-      .prof_busy_o  (prof_busy),
-      .hdr_accept_i (hdr_accept),
-      .hdr_prof_i   (hdr_prof),
-      .st_depart_i  (st_depart),
-      .st_prof_i    (st_prof),
-      .tbl_req_i    (tbl_req),
-      .tbl_addr_i   (tbl_addr),
-      .tbl_gnt_o    (tbl_gnt),
-      .tbl_data_o   (tbl_data)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .acc_req_i       (acc_req),
+      .acc_write_i     (acc_write),
+      .acc_addr_i      (acc_addr),
+      .acc_wdata_i     (acc_wdata),
+      .acc_done_o      (acc_done),
+      .acc_rdata_o     (acc_rdata),
+      .acc_err_o       (acc_err),
+      .prof_enable_o   (prof_enable),
+      .prof_params_o   (prof_params),
+      .prof_last_beat_o(prof_last_beat),
+      .prof_k_o        (prof_k),
+      .prof_busy_o     (prof_busy),
+      .hdr_accept_i    (hdr_accept),
+      .hdr_prof_i      (hdr_prof),
+      .st_depart_i     (st_depart),
+      .st_prof_i       (st_prof),
+      .tbl_req_i       (tbl_req),
+      .tbl_addr_i      (tbl_addr),
+      .tbl_gnt_o       (tbl_gnt),
+      .tbl_data_o      (tbl_data)
   );
 
   rb_ldpc_out #(

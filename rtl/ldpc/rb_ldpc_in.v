@@ -13,6 +13,8 @@ module rb_ldpc_in #(
     input  wire             ctrl_enable_i,
     input  wire [      7:0] prof_enable_i,
     input  wire [ 8*30-1:0] prof_params_i,
+    input  wire [  8*8-1:0] prof_last_beat_i,
+    input  wire [ 8*11-1:0] prof_k_i,
     // header acceptance
     output wire             hdr_accept_o,
     output wire [      2:0] hdr_prof_o,
@@ -43,7 +45,6 @@ module rb_ldpc_in #(
   localparam ACC_BYTES = LDPC_ZMAX + LDPC_BEAT_LLRS;
   localparam ACC_W = ACC_BYTES * LDPC_LLR_W;
   localparam FILL_W = 7;
-  localparam N_W = 12;
 
   reg [STATE_W-1:0] state_q;
   reg [31:0] tag_q;
@@ -71,13 +72,8 @@ module rb_ldpc_in #(
   wire [LDPC_PAR_W-1:0] hdr_params = prof_params_i[hdr_prof*LDPC_PAR_W+:LDPC_PAR_W];
 
   // packet length and information bits of the header's profile
-  wire [LDPC_Z_W-1:0] hdr_z = hdr_params[LDPC_PAR_Z_LSB+:LDPC_Z_W];
-  wire [LDPC_NB_W-1:0] hdr_nb = hdr_params[LDPC_PAR_NB_LSB+:LDPC_NB_W];
-  wire [LDPC_MB_W-1:0] hdr_mb = hdr_params[LDPC_PAR_MB_LSB+:LDPC_MB_W];
-  wire [N_W-1:0] hdr_n = hdr_nb * hdr_z;
-  wire [ LDPC_IN_BEAT_W-1:0] hdr_last_beat = hdr_n[N_W-1:4] + {{(LDPC_IN_BEAT_W - 1) {1'b0}}, |hdr_n[3:0]} - 1'b1;
-  wire [LDPC_NB_W-1:0] hdr_kb = hdr_nb - {1'b0, hdr_mb};
-  wire [LDPC_K_W-1:0] hdr_k = hdr_kb * hdr_z;
+  wire [LDPC_IN_BEAT_W-1:0] hdr_last_beat = prof_last_beat_i[hdr_prof*LDPC_IN_BEAT_W+:LDPC_IN_BEAT_W];
+  wire [LDPC_K_W-1:0] hdr_k = prof_k_i[hdr_prof*LDPC_K_W+:LDPC_K_W];
 
   // cores held by a packet that has not started yet
   wire [CORES-1:0] held;

@@ -16,6 +16,8 @@ module rb_ldpc_table #(
     // profiles
     output wire [         7:0] prof_enable_o,
     output wire [    8*30-1:0] prof_params_o,
+    output wire [     8*8-1:0] prof_last_beat_o,
+    output wire [    8*11-1:0] prof_k_o,
     output wire [         7:0] prof_busy_o,
     // packets entering and leaving
     input  wire                hdr_accept_i,
@@ -54,6 +56,21 @@ module rb_ldpc_table #(
       new_mb >= LDPC_MB_MIN && new_mb <= LDPC_MB_MAX && {1'b0, new_mb} < new_nb;
   wire dec_legal = new_iter >= 1 && new_iter <= LDPC_ITER_MAX;
 
+  // Packet length in beats and k are formed when PROF_CFG is written, so that a header only
+  // selects them.
+  localparam N_W = 12;
+  localparam [31:0] RESET_Z = {25'd0, LDPC_RESET_Z};
+  localparam [31:0] RESET_NB = {26'd0, LDPC_RESET_NB};
+  localparam [31:0] RESET_MB = {27'd0, LDPC_RESET_MB};
+  localparam [31:0] RESET_BEATS = (RESET_NB * RESET_Z + LDPC_BEAT_LLRS - 1) / LDPC_BEAT_LLRS;
+  localparam [31:0] RESET_LAST = RESET_BEATS - 1;
+  localparam [31:0] RESET_INFO = (RESET_NB - RESET_MB) * RESET_Z;
+
+  wire [N_W-1:0] new_n = new_nb * new_z;
+  wire [LDPC_IN_BEAT_W-1:0] new_last_beat = new_n[N_W-1:4] + {{(LDPC_IN_BEAT_W - 1) {1'b0}}, |new_n[3:0]} - 1'b1;
+  wire [LDPC_NB_W-1:0] new_kb = new_nb - {1'b0, new_mb};
+  wire [LDPC_K_W-1:0] new_k = new_kb * new_z;
+
   wire [LDPC_PROFILES-1:0] enable;
   wire [LDPC_PROFILES-1:0] busy;
   wire [LDPC_PROFILES*32-1:0] cfg_word;
@@ -69,34 +86,40 @@ module rb_ldpc_table #(
     for (p = 0; p < LDPC_PROFILES; p = p + 1) begin : g_prof
       localparam [LDPC_PROF_W-1:0] PROF_ID = p;
 
-      reg  [     LDPC_Z_W-1:0] z_q;
-      reg  [    LDPC_NB_W-1:0] nb_q;
-      reg  [    LDPC_MB_W-1:0] mb_q;
-      reg  [  LDPC_ITER_W-1:0] iter_q;
-      reg                      et_q;
-      reg  [LDPC_OFFSET_W-1:0] offset_q;
-      reg                      enable_q;
-      reg  [       BUSY_W-1:0] count_q;
+      reg  [      LDPC_Z_W-1:0] z_q;
+      reg  [     LDPC_NB_W-1:0] nb_q;
+      reg  [     LDPC_MB_W-1:0] mb_q;
+      reg  [   LDPC_ITER_W-1:0] iter_q;
+      reg                       et_q;
+      reg  [ LDPC_OFFSET_W-1:0] offset_q;
+      reg                       enable_q;
+      reg  [LDPC_IN_BEAT_W-1:0] last_beat_q;
+      reg  [      LDPC_K_W-1:0] k_q;
+      reg  [        BUSY_W-1:0] count_q;
 
-      wire                     mine = write && !refused && prof == PROF_ID;
-      wire                     enter = hdr_accept_i && hdr_prof_i == PROF_ID;
-      wire                     leave = st_depart_i && st_prof_i == PROF_ID;
+      wire                      mine = write && !refused && prof == PROF_ID;
+      wire                      enter = hdr_accept_i && hdr_prof_i == PROF_ID;
+      wire                      leave = st_depart_i && st_prof_i == PROF_ID;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          z_q      <= LDPC_RESET_Z;
-          nb_q     <= LDPC_RESET_NB;
-          mb_q     <= LDPC_RESET_MB;
-          iter_q   <= LDPC_RESET_ITER;
-          et_q     <= 1'b0;
-          offset_q <= LDPC_RESET_OFFSET;
-          enable_q <= 1'b0;
-          count_q  <= {BUSY_W{1'b0}};
+          z_q         <= LDPC_RESET_Z;
+          nb_q        <= LDPC_RESET_NB;
+          mb_q        <= LDPC_RESET_MB;
+          iter_q      <= LDPC_RESET_ITER;
+          et_q        <= 1'b0;
+          offset_q    <= LDPC_RESET_OFFSET;
+          enable_q    <= 1'b0;
+          count_q     <= {BUSY_W{1'b0}};
+          last_beat_q <= RESET_LAST[LDPC_IN_BEAT_W-1:0];
+          k_q         <= RESET_INFO[LDPC_K_W-1:0];
         end else begin
           if (mine && is_cfg) begin
-            z_q  <= new_z;
+            z_q <= new_z;
             nb_q <= new_nb;
             mb_q <= new_mb;
+            last_beat_q <= new_last_beat;
+            k_q <= new_k;
           end
           if (mine && is_dec) begin
             iter_q   <= new_iter;
@@ -120,6 +143,8 @@ module rb_ldpc_table #(
       assign busy[p] = count_q != 0;
       assign cfg_word[p*32+:32] = {11'd0, mb_q, 2'd0, nb_q, 1'b0, z_q};
       assign dec_word[p*32+:32] = {18'd0, offset_q, 3'd0, et_q, 2'd0, iter_q};
+      assign prof_last_beat_o[p*LDPC_IN_BEAT_W+:LDPC_IN_BEAT_W] = last_beat_q;
+      assign prof_k_o[p*LDPC_K_W+:LDPC_K_W] = k_q;
       assign prof_params_o[p*LDPC_PAR_W+:LDPC_PAR_W] = {
         PROF_ID, offset_q, et_q, iter_q, mb_q, nb_q, z_q
       };
