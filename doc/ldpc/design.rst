@@ -391,6 +391,10 @@ count, which rises with ``hdr_accept`` and falls with ``st_depart`` for its prof
 both come in one clock. The count is at most ``QUEUE_DEPTH`` + 1 (every order queue entry and the
 packet that is loading). ``PROF_BUSY`` shows the counts that are not zero.
 
+A write to ``PROF_CFG`` also stores the profile's packet length in LLR beats, ⌈nb·Z/16⌉, and
+its k, so that the input unit only selects them at a header and no multiplier sits behind the
+header's profile number.
+
 Each core has its own copy of the block lists, a one-port RAM of 2,048 entries of 12 bits
 (``rb_ram_1p``, on the 2048x39 macro), addressed by {profile, entry}. The core's request is
 granted in every clock in which the register port does not take the copy. A table write that is
