@@ -18,6 +18,9 @@ module rb_ldpc_core_chk #(
     input logic        busy,
     // reads and write-backs of the decoding memory
     input logic        start,
+    input logic        active,
+    input logic        load_buf,
+    input logic        dec_buf,
     input logic        flush,
     input logic        read,
     input logic [ 4:0] read_col,
@@ -98,6 +101,10 @@ module rb_ldpc_core_chk #(
   a_free_falls :
   assert property (@(posedge clk) disable iff (!rst_n) ld_free && !ld_start |=> ld_free)
   else $error("core %0d: ld_free fell without ld_start", CORE_ID);
+
+  a_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> load_buf != dec_buf)
+  else $error("core %0d: loading into the posterior memory that decodes", CORE_ID);
 
   // table port
   a_table_hold :
