@@ -56,7 +56,7 @@ module rb_ldpc_cnu (
       end
 
       // difference, its magnitude and sign
-      wire [LDPC_LLR_W-1:0] post = cn_post3_i[r*LDPC_LLR_W+:LDPC_LLR_W];
+      wire [ LDPC_LLR_W-1:0] post = cn_post3_i[r*LDPC_LLR_W+:LDPC_LLR_W];
       wire [LDPC_DIFF_W-1:0] diff = {post[LDPC_LLR_W-1], post} - {{3{old2_q[MSG_W-1]}}, old2_q};
       wire [LDPC_DIFF_W-1:0] diff_abs = diff[LDPC_DIFF_W-1] ? -diff : diff;
 

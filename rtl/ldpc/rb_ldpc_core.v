@@ -80,137 +80,137 @@ module rb_ldpc_core #(
   localparam [LDPC_ITER_W-1:0] ONE_PASS = 1;
   localparam [LDPC_RES_W-1:0] RES_TABLE_ERR = 1 << LDPC_RES_TABLE_ERR;
 
-  reg  [          ST_W-1:0] state_q;
+  reg [ST_W-1:0] state_q;
 
   // buffers and parameters
-  reg                       load_buf_q;
-  reg                       dec_buf_q;
-  reg                       loaded_q;
-  reg  [    LDPC_PAR_W-1:0] next_params_q;
-  reg  [      LDPC_Z_W-1:0] z_q;
-  reg  [     LDPC_NB_W-1:0] nb_q;
-  reg  [     LDPC_MB_W-1:0] mb_q;
-  reg  [   LDPC_ITER_W-1:0] iter_q;
-  reg                       et_q;
-  reg  [ LDPC_OFFSET_W-1:0] offset_q;
-  reg  [   LDPC_PROF_W-1:0] prof_q;
-  reg  [     LDPC_NB_W-1:0] kb_q;
-  reg  [         LANES-1:0] mask_q;
+  reg load_buf_q;
+  reg dec_buf_q;
+  reg loaded_q;
+  reg [LDPC_PAR_W-1:0] next_params_q;
+  reg [LDPC_Z_W-1:0] z_q;
+  reg [LDPC_NB_W-1:0] nb_q;
+  reg [LDPC_MB_W-1:0] mb_q;
+  reg [LDPC_ITER_W-1:0] iter_q;
+  reg et_q;
+  reg [LDPC_OFFSET_W-1:0] offset_q;
+  reg [LDPC_PROF_W-1:0] prof_q;
+  reg [LDPC_NB_W-1:0] kb_q;
+  reg [LANES-1:0] mask_q;
 
   // issue
-  reg  [  LDPC_LAYER_W-1:0] iss_layer_q;
-  reg  [    LDPC_COL_W-1:0] iss_block_q;
-  reg                       iss_zero_q;
-  reg  [          COLS-1:0] dup_q;
-  reg  [          COLS-1:0] pend_q;
-  reg  [   DIFF_USED_W-1:0] diff_used_q;
-  reg  [     RQ_USED_W-1:0] rq_used_q;
+  reg [LDPC_LAYER_W-1:0] iss_layer_q;
+  reg [LDPC_COL_W-1:0] iss_block_q;
+  reg iss_zero_q;
+  reg [COLS-1:0] dup_q;
+  reg [COLS-1:0] pend_q;
+  reg [DIFF_USED_W-1:0] diff_used_q;
+  reg [RQ_USED_W-1:0] rq_used_q;
 
   // read pipeline
-  reg                       r1_valid_q;
-  reg                       r2_valid_q;
-  reg                       r3_valid_q;
-  reg                       r4_valid_q;
-  reg  [          RM_W-1:0] r1_meta_q;
-  reg  [          RM_W-1:0] r2_meta_q;
-  reg  [          RM_W-1:0] r3_meta_q;
-  reg  [          RM_W-1:0] r4_meta_q;
-  reg                       r1_zero_q;
-  reg  [    DIFF_PTR_W-1:0] diff_wr_q;
-  reg                       comp_we_q;
-  reg  [  LDPC_LAYER_W-1:0] comp_layer_q;
+  reg r1_valid_q;
+  reg r2_valid_q;
+  reg r3_valid_q;
+  reg r4_valid_q;
+  reg [RM_W-1:0] r1_meta_q;
+  reg [RM_W-1:0] r2_meta_q;
+  reg [RM_W-1:0] r3_meta_q;
+  reg [RM_W-1:0] r4_meta_q;
+  reg r1_zero_q;
+  reg [DIFF_PTR_W-1:0] diff_wr_q;
+  reg comp_we_q;
+  reg [LDPC_LAYER_W-1:0] comp_layer_q;
 
   // layer results
-  reg  [    LANE_MAG_W-1:0] rq_min1_q        [0:RQ_DEPTH-1];
-  reg  [    LANE_MAG_W-1:0] rq_min2_q        [0:RQ_DEPTH-1];
-  reg  [    LANE_MAG_W-1:0] rq_index_q       [0:RQ_DEPTH-1];
-  reg  [         LANES-1:0] rq_parity_q      [0:RQ_DEPTH-1];
-  reg  [  LDPC_LAYER_W-1:0] rq_layer_q       [0:RQ_DEPTH-1];
-  reg  [     LDPC_NB_W-1:0] rq_weight_q      [0:RQ_DEPTH-1];
-  reg                       rq_ifirst_q      [0:RQ_DEPTH-1];
-  reg                       rq_ilast_q       [0:RQ_DEPTH-1];
-  reg  [      RQ_PTR_W:0] rq_wr_q;
-  reg  [      RQ_PTR_W:0] wb_rq_q;
+  reg [LANE_MAG_W-1:0] rq_min1_q[0:RQ_DEPTH-1];
+  reg [LANE_MAG_W-1:0] rq_min2_q[0:RQ_DEPTH-1];
+  reg [LANE_MAG_W-1:0] rq_index_q[0:RQ_DEPTH-1];
+  reg [LANES-1:0] rq_parity_q[0:RQ_DEPTH-1];
+  reg [LDPC_LAYER_W-1:0] rq_layer_q[0:RQ_DEPTH-1];
+  reg [LDPC_NB_W-1:0] rq_weight_q[0:RQ_DEPTH-1];
+  reg rq_ifirst_q[0:RQ_DEPTH-1];
+  reg rq_ilast_q[0:RQ_DEPTH-1];
+  reg [RQ_PTR_W:0] rq_wr_q;
+  reg [RQ_PTR_W:0] wb_rq_q;
 
   // write-back pipeline
-  reg  [    LDPC_COL_W-1:0] wb_block_q;
-  reg  [    DIFF_PTR_W-1:0] diff_rd_q;
-  reg                       w1_valid_q;
-  reg  [    RQ_PTR_W-1:0] w1_rq_q;
-  reg  [    LDPC_COL_W-1:0] w1_block_q;
-  reg                       w1_last_q;
-  reg                       w2_valid_q;
-  reg  [    LDPC_COL_W-1:0] w2_col_q;
-  reg  [  LDPC_SHIFT_W-1:0] w2_down_q;
-  reg  [      LDPC_Z_W-1:0] w2_up_q;
-  reg  [    LDPC_COL_W-1:0] w2_block_q;
-  reg  [  LDPC_LAYER_W-1:0] w2_layer_q;
-  reg                       w2_last_q;
-  reg                       w2_ifirst_q;
-  reg                       w2_ilast_q;
-  reg  [         LANES-1:0] w2_oldsign_q;
-  reg                       w3_valid_q;
-  reg  [    LDPC_COL_W-1:0] w3_col_q;
-  reg                       w3_end_q;
-  reg                       w3_clean_q;
-  reg                       w4_valid_q;
-  reg  [    LDPC_COL_W-1:0] w4_col_q;
-  reg                       w4_end_q;
-  reg                       w4_clean_q;
-  reg  [         LANES-1:0] check_q;
-  reg                       clean_q;
-  reg  [   LDPC_ITER_W-1:0] wb_iter_q;
-  reg  [   LDPC_ITER_W-1:0] res_iter_q;
+  reg [LDPC_COL_W-1:0] wb_block_q;
+  reg [DIFF_PTR_W-1:0] diff_rd_q;
+  reg w1_valid_q;
+  reg [RQ_PTR_W-1:0] w1_rq_q;
+  reg [LDPC_COL_W-1:0] w1_block_q;
+  reg w1_last_q;
+  reg w2_valid_q;
+  reg [LDPC_COL_W-1:0] w2_col_q;
+  reg [LDPC_SHIFT_W-1:0] w2_down_q;
+  reg [LDPC_Z_W-1:0] w2_up_q;
+  reg [LDPC_COL_W-1:0] w2_block_q;
+  reg [LDPC_LAYER_W-1:0] w2_layer_q;
+  reg w2_last_q;
+  reg w2_ifirst_q;
+  reg w2_ilast_q;
+  reg [LANES-1:0] w2_oldsign_q;
+  reg w3_valid_q;
+  reg [LDPC_COL_W-1:0] w3_col_q;
+  reg w3_end_q;
+  reg w3_clean_q;
+  reg w4_valid_q;
+  reg [LDPC_COL_W-1:0] w4_col_q;
+  reg w4_end_q;
+  reg w4_clean_q;
+  reg [LANES-1:0] check_q;
+  reg clean_q;
+  reg [LDPC_ITER_W-1:0] wb_iter_q;
+  reg [LDPC_ITER_W-1:0] res_iter_q;
 
   // final pass and syndrome
-  reg  [    LDPC_COL_W-1:0] fin_col_q;
-  reg                       f1_valid_q;
-  reg  [    LDPC_COL_W-1:0] f1_col_q;
-  reg  [     LDPC_MB_W-1:0] sy_lasts_q;
-  reg                       sy_first_q;
+  reg [LDPC_COL_W-1:0] fin_col_q;
+  reg f1_valid_q;
+  reg [LDPC_COL_W-1:0] f1_col_q;
+  reg [LDPC_MB_W-1:0] sy_lasts_q;
+  reg sy_first_q;
 
   // output slots
-  reg                       slot_wr_q;
-  reg                       slot_rd_q;
-  reg  [  SLOT_COUNT_W-1:0] slot_count_q;
-  reg  [    LDPC_RES_W-1:0] slot_status_q    [0:1];
+  reg slot_wr_q;
+  reg slot_rd_q;
+  reg [SLOT_COUNT_W-1:0] slot_count_q;
+  reg [LDPC_RES_W-1:0] slot_status_q[0:1];
 
   // memory ports
-  wire [  LDPC_COLUMN_W-1:0] post_rdata[0:1];
-  wire [         LANES-1:0] msg_rdata;
-  wire [        COMP_W-1:0] comp_rdata;
-  wire [   DIFF_WORD_W-1:0] diff_rdata;
-  wire [         LANES-1:0] insign_rdata;
+  wire [LDPC_COLUMN_W-1:0] post_rdata[0:1];
+  wire [LANES-1:0] msg_rdata;
+  wire [COMP_W-1:0] comp_rdata;
+  wire [DIFF_WORD_W-1:0] diff_rdata;
+  wire [LANES-1:0] insign_rdata;
 
   // table entries
-  wire                      fe_valid;
-  wire [    LDPC_COL_W-1:0] fe_col;
-  wire [  LDPC_SHIFT_W-1:0] fe_shift;
-  wire                      fe_last;
-  wire                      fe_err;
+  wire fe_valid;
+  wire [LDPC_COL_W-1:0] fe_col;
+  wire [LDPC_SHIFT_W-1:0] fe_shift;
+  wire fe_last;
+  wire fe_err;
 
   // check-node outputs
-  wire [   LANE_DIFF_W-1:0] cn_diff;
-  wire [         LANES-1:0] cn_psign;
-  wire [    LANE_MAG_W-1:0] cn_min1;
-  wire [    LANE_MAG_W-1:0] cn_min2;
-  wire [    LANE_MAG_W-1:0] cn_index;
-  wire [         LANES-1:0] cn_parity;
-  wire [        COMP_W-1:0] cn_comp;
+  wire [LANE_DIFF_W-1:0] cn_diff;
+  wire [LANES-1:0] cn_psign;
+  wire [LANE_MAG_W-1:0] cn_min1;
+  wire [LANE_MAG_W-1:0] cn_min2;
+  wire [LANE_MAG_W-1:0] cn_index;
+  wire [LANES-1:0] cn_parity;
+  wire [COMP_W-1:0] cn_comp;
 
   // rotated columns
-  wire [  LDPC_COLUMN_W-1:0] read_rot;
-  wire [  LDPC_COLUMN_W-1:0] write_rot;
-  wire [  LDPC_COLUMN_W-1:0] up_post;
-  wire [         LANES-1:0] up_msign;
+  wire [LDPC_COLUMN_W-1:0] read_rot;
+  wire [LDPC_COLUMN_W-1:0] write_rot;
+  wire [LDPC_COLUMN_W-1:0] up_post;
+  wire [LANES-1:0] up_msign;
 
   // final pass outputs
-  wire                      fi_ob_we;
+  wire fi_ob_we;
   wire [LDPC_OUT_BEAT_W-1:0] fi_ob_beat;
-  wire [   LDPC_BEAT_W-1:0] fi_ob_data;
-  wire [   LDPC_FLIP_W-1:0] fi_flips;
-  wire                      fi_parity;
-  wire                      fi_idle;
+  wire [LDPC_BEAT_W-1:0] fi_ob_data;
+  wire [LDPC_FLIP_W-1:0] fi_flips;
+  wire fi_parity;
+  wire fi_idle;
 
   wire decoding = state_q == ST_DECODE;
 
@@ -412,7 +412,7 @@ module rb_ldpc_core #(
           iss_layer_q <= iss_layer_q + 1'b1;
         end
       end else begin
-        iss_block_q <= iss_block_q + 1'b1;
+        iss_block_q   <= iss_block_q + 1'b1;
         dup_q[fe_col] <= 1'b1;
       end
     end
@@ -842,11 +842,11 @@ module rb_ldpc_core #(
       .DEPTH(DIFF_DEPTH),
       .WIDTH(DIFF_WORD_W)
   ) u_diff (
-      .clk        (clk),
-      .ram_re_i   (w0),
+      .clk(clk),
+      .ram_re_i(w0),
       .ram_raddr_i(diff_rd_q),
       .ram_rdata_o(diff_rdata),
-      .ram_we_i   (r4_valid_q),
+      .ram_we_i(r4_valid_q),
       .ram_waddr_i(diff_wr_q),
       .ram_wdata_i({
         r4_meta_q[RM_SHIFT_LSB+:LDPC_SHIFT_W], r4_meta_q[RM_COL_LSB+:LDPC_COL_W], cn_psign, cn_diff

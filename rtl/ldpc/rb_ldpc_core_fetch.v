@@ -32,42 +32,42 @@ module rb_ldpc_core_fetch (
   localparam [LDPC_ENTRY_W-1:0] LAST_ENTRY = LAST_ENTRY_INDEX[LDPC_ENTRY_W-1:0];
 
   // request
-  reg                     req_q;
-  reg  [LDPC_ENTRY_W-1:0] addr_q;
-  reg  [ LDPC_PROF_W-1:0] prof_q;
-  reg                     stale_q;
-  reg  [  LDPC_ENTRY_W:0] next_q;
-  reg                     more_q;
+  reg req_q;
+  reg [LDPC_ENTRY_W-1:0] addr_q;
+  reg [LDPC_PROF_W-1:0] prof_q;
+  reg stale_q;
+  reg [LDPC_ENTRY_W:0] next_q;
+  reg more_q;
 
   // answer and pass count
-  reg                     arrive_q;
-  reg  [LDPC_ENTRY_W-1:0] arrive_entry_q;
-  reg  [  LDPC_MB_W-1:0] lasts_q;
-  reg  [ LDPC_ITER_W-1:0] pass_q;
+  reg arrive_q;
+  reg [LDPC_ENTRY_W-1:0] arrive_entry_q;
+  reg [LDPC_MB_W-1:0] lasts_q;
+  reg [LDPC_ITER_W-1:0] pass_q;
 
   // prefetch queue
-  reg  [      ITEM_W-1:0] item_q          [0:DEPTH-1];
-  reg  [       PTR_W-1:0] write_q;
-  reg  [       PTR_W-1:0] read_q;
-  reg  [     COUNT_W-1:0] count_q;
+  reg [ITEM_W-1:0] item_q[0:DEPTH-1];
+  reg [PTR_W-1:0] write_q;
+  reg [PTR_W-1:0] read_q;
+  reg [COUNT_W-1:0] count_q;
 
-  wire                    grant = req_q && tbl_gnt_i;
+  wire grant = req_q && tbl_gnt_i;
 
   // check the arriving entry
-  wire [  LDPC_COL_W-1:0] entry_col = tbl_data_i[LDPC_TE_COL_LSB+:LDPC_COL_W];
+  wire [LDPC_COL_W-1:0] entry_col = tbl_data_i[LDPC_TE_COL_LSB+:LDPC_COL_W];
   wire [LDPC_SHIFT_W-1:0] entry_shift = tbl_data_i[LDPC_TE_SHIFT_LSB+:LDPC_SHIFT_W];
-  wire                    entry_last = tbl_data_i[LDPC_TE_LAST];
-  wire                    pass_end = arrive_q && entry_last && (lasts_q + 1'b1 == fe_mb_i);
-  wire                    final_pass = pass_q + 1'b1 == fe_passes_i;
-  wire                    entry_bad_col = {1'b0, entry_col} >= fe_nb_i;
-  wire                    entry_bad_shift = {1'b0, entry_shift} >= fe_z_i;
-  wire                    entry_unended = (arrive_entry_q == LAST_ENTRY) && !pass_end;
-  wire                    entry_err = entry_bad_col || entry_bad_shift || entry_unended;
-  wire                    push = arrive_q && !fe_flush_i;
-  wire                    pop = fe_pop_i && (count_q != 0);
+  wire entry_last = tbl_data_i[LDPC_TE_LAST];
+  wire pass_end = arrive_q && entry_last && (lasts_q + 1'b1 == fe_mb_i);
+  wire final_pass = pass_q + 1'b1 == fe_passes_i;
+  wire entry_bad_col = {1'b0, entry_col} >= fe_nb_i;
+  wire entry_bad_shift = {1'b0, entry_shift} >= fe_z_i;
+  wire entry_unended = (arrive_entry_q == LAST_ENTRY) && !pass_end;
+  wire entry_err = entry_bad_col || entry_bad_shift || entry_unended;
+  wire push = arrive_q && !fe_flush_i;
+  wire pop = fe_pop_i && (count_q != 0);
 
   // Ask for the next entry only while the queue can take everything already asked for.
-  wire [     COUNT_W-1:0] committed = count_q + {2'd0, arrive_q} + {2'd0, req_q};
+  wire [COUNT_W-1:0] committed = count_q + {2'd0, arrive_q} + {2'd0, req_q};
   wire                    launch = more_q && !next_q[LDPC_ENTRY_W] && (!req_q || grant) &&
       (committed <= LAST_FREE) && !pass_end && !fe_flush_i && !fe_start_i &&
       !(push && entry_err);

@@ -32,7 +32,7 @@ module rb_ldpc_core_final (
   localparam [FILL_W-1:0] BEAT_BITS = LDPC_BEAT_W;
 
   // decisions of the codeword
-  reg  [          LANES-1:0] decision_q    [0:LDPC_NB_MAX-1];
+  reg  [          LANES-1:0] decision_q [0:LDPC_NB_MAX-1];
 
   // column pipeline
   reg                        f2_valid_q;
@@ -225,11 +225,11 @@ module rb_ldpc_core_final (
     end
   end
 
-  assign fi_ob_we_o   = ob_we_q;
+  assign fi_ob_we_o = ob_we_q;
   assign fi_ob_beat_o = ob_beat_q;
   assign fi_ob_data_o = ob_data_q;
-  assign fi_flips_o   = flips_q;
-  assign fi_parity_o  = !fail_q;
+  assign fi_flips_o = flips_q;
+  assign fi_parity_o = !fail_q;
   assign fi_idle_o    = !fi_valid_i && !f2_valid_q && !f3_valid_q && !tail_q && !ob_we_q &&
       !fi_sy_valid_i && !s1_valid_q && !s2_valid_q;
 

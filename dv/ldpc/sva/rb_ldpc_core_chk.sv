@@ -108,8 +108,9 @@ module rb_ldpc_core_chk #(
 
   // table port
   a_table_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tbl_req && !tbl_gnt |=> tbl_req && $stable(tbl_addr))
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_req && !tbl_gnt |=> tbl_req && $stable(
+      tbl_addr
+  ))
   else $error("core %0d: table request withdrawn or changed before its grant", CORE_ID);
 
   // results
@@ -119,7 +120,9 @@ module rb_ldpc_core_chk #(
 
   a_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && !res_done |=> res_valid && $stable(res_status))
+      res_valid && !res_done |=> res_valid && $stable(
+      res_status
+  ))
   else $error("core %0d: result changed before it was popped", CORE_ID);
 
   a_busy :
@@ -138,8 +141,10 @@ module rb_ldpc_core_chk #(
   // layer overlap
   a_pending_read :
   assert property (@(posedge clk) disable iff (!rst_n) read |-> !pending[read_col])
-  else $error("core %0d: column %0d read while an earlier layer has not written it", CORE_ID,
-              read_col);
+  else
+    $error(
+        "core %0d: column %0d read while an earlier layer has not written it", CORE_ID, read_col
+    );
 
   a_read_write :
   assert property (@(posedge clk) disable iff (!rst_n) read && write |-> read_col != write_col)
@@ -153,8 +158,13 @@ module rb_ldpc_core_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_seen |->
       (wb_prev_last ? (wb_block == 0 && wb_layer == wb_next_layer) :
                       (wb_block == wb_prev_block + 5'd1 && wb_layer == wb_prev_layer)))
-  else $error("core %0d: write-back of layer %0d block %0d out of layer order", CORE_ID,
-              wb_layer, wb_block);
+  else
+    $error(
+        "core %0d: write-back of layer %0d block %0d out of layer order",
+        CORE_ID,
+        wb_layer,
+        wb_block
+    );
 
   a_wb_first :
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid && !wb_seen |->
@@ -167,13 +177,11 @@ module rb_ldpc_core_chk #(
   else $error("core %0d: difference buffer over-reserved", CORE_ID);
 
   a_diff_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      diff_held == diff_span)
+  assert property (@(posedge clk) disable iff (!rst_n) diff_held == diff_span)
   else $error("core %0d: difference buffer pointers disagree with its count", CORE_ID);
 
   a_rq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rq_used <= 3'd4 && rq_waiting <= rq_used)
+  assert property (@(posedge clk) disable iff (!rst_n) rq_used <= 3'd4 && rq_waiting <= rq_used)
   else $error("core %0d: layer result queue over-reserved", CORE_ID);
 
   a_rq_pop :
