@@ -185,9 +185,10 @@ Decoder core
 ------------
 
 A core (``rb_ldpc_core``) decodes one codeword at a time, Z rows of a layer in parallel, one
-block a clock. It is built from the table fetch (``rb_ldpc_core_fetch``), two rotators
-(``rb_ldpc_shift``), the Z check-node units (``rb_ldpc_cnu``), the posterior update
-(``rb_ldpc_core_update``) and the final pass (``rb_ldpc_core_final``).
+block a clock. It is built from the table fetch (``rb_ldpc_core_fetch``), the rotators
+(``rb_ldpc_shift``), the Z check-node units (``rb_ldpc_cnu``), the write-back
+(``rb_ldpc_core_wb``) with its posterior update (``rb_ldpc_core_update``), and the final pass
+(``rb_ldpc_core_final``).
 
 Memories
 ~~~~~~~~

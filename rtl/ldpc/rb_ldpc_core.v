@@ -35,20 +35,15 @@ module rb_ldpc_core #(
   localparam COMP_W = 3 * LANE_MAG_W;
   localparam COMP_DEPTH = 32;
   localparam MSG_DEPTH = LDPC_MB_MAX * LDPC_NB_MAX;
+  localparam MSG_ADDR_W = LDPC_LAYER_W + LDPC_COL_W;
 
   // difference buffer: two layers of the largest weight
   localparam DIFF_DEPTH = 2 * LDPC_NB_MAX;
-  localparam DIFF_PTR_W = 6;
   localparam DIFF_USED_W = 7;
   localparam [DIFF_USED_W-1:0] DIFF_FULL = DIFF_DEPTH;
-  localparam DIFF_PSIGN_LSB = LANE_DIFF_W;
-  localparam DIFF_COL_LSB = DIFF_PSIGN_LSB + LANES;
-  localparam DIFF_SHIFT_LSB = DIFF_COL_LSB + LDPC_COL_W;
-  localparam DIFF_WORD_W = DIFF_SHIFT_LSB + LDPC_SHIFT_W;
 
-  // layer results waiting for write-back
+  // layer results reserved ahead of write-back
   localparam RQ_DEPTH = 4;
-  localparam RQ_PTR_W = 2;
   localparam RQ_USED_W = 3;
   localparam [RQ_USED_W-1:0] RQ_FULL = RQ_DEPTH;
 
@@ -116,51 +111,10 @@ module rb_ldpc_core #(
   reg [RM_W-1:0] r3_meta_q;
   reg [RM_W-1:0] r4_meta_q;
   reg r1_zero_q;
-  reg [DIFF_PTR_W-1:0] diff_wr_q;
   reg comp_we_q;
   reg [LDPC_LAYER_W-1:0] comp_layer_q;
 
-  // layer results
-  reg [LANE_MAG_W-1:0] rq_min1_q[0:RQ_DEPTH-1];
-  reg [LANE_MAG_W-1:0] rq_min2_q[0:RQ_DEPTH-1];
-  reg [LANE_MAG_W-1:0] rq_index_q[0:RQ_DEPTH-1];
-  reg [LANES-1:0] rq_parity_q[0:RQ_DEPTH-1];
-  reg [LDPC_LAYER_W-1:0] rq_layer_q[0:RQ_DEPTH-1];
-  reg [LDPC_NB_W-1:0] rq_weight_q[0:RQ_DEPTH-1];
-  reg rq_ifirst_q[0:RQ_DEPTH-1];
-  reg rq_ilast_q[0:RQ_DEPTH-1];
-  reg [RQ_PTR_W:0] rq_wr_q;
-  reg [RQ_PTR_W:0] wb_rq_q;
 
-  // write-back pipeline
-  reg [LDPC_COL_W-1:0] wb_block_q;
-  reg [DIFF_PTR_W-1:0] diff_rd_q;
-  reg w1_valid_q;
-  reg [RQ_PTR_W-1:0] w1_rq_q;
-  reg [LDPC_COL_W-1:0] w1_block_q;
-  reg w1_last_q;
-  reg w2_valid_q;
-  reg [LDPC_COL_W-1:0] w2_col_q;
-  reg [LDPC_SHIFT_W-1:0] w2_down_q;
-  reg [LDPC_Z_W-1:0] w2_up_q;
-  reg [LDPC_COL_W-1:0] w2_block_q;
-  reg [LDPC_LAYER_W-1:0] w2_layer_q;
-  reg w2_last_q;
-  reg w2_ifirst_q;
-  reg w2_ilast_q;
-  reg [LANES-1:0] w2_oldsign_q;
-  reg w3_valid_q;
-  reg [LDPC_COL_W-1:0] w3_col_q;
-  reg w3_end_q;
-  reg w3_clean_q;
-  reg w4_valid_q;
-  reg [LDPC_COL_W-1:0] w4_col_q;
-  reg w4_end_q;
-  reg w4_clean_q;
-  reg [LANES-1:0] check_q;
-  reg clean_q;
-  reg [LDPC_ITER_W-1:0] wb_iter_q;
-  reg [LDPC_ITER_W-1:0] res_iter_q;
 
   // final pass and syndrome
   reg [LDPC_COL_W-1:0] fin_col_q;
@@ -179,7 +133,6 @@ module rb_ldpc_core #(
   wire [LDPC_COLUMN_W-1:0] post_rdata[0:1];
   wire [LANES-1:0] msg_rdata;
   wire [COMP_W-1:0] comp_rdata;
-  wire [DIFF_WORD_W-1:0] diff_rdata;
   wire [LANES-1:0] insign_rdata;
 
   // table entries
@@ -200,9 +153,6 @@ module rb_ldpc_core #(
 
   // rotated columns
   wire [LDPC_COLUMN_W-1:0] read_rot;
-  wire [LDPC_COLUMN_W-1:0] write_rot;
-  wire [LDPC_COLUMN_W-1:0] up_post;
-  wire [LANES-1:0] up_msign;
 
   // final pass outputs
   wire fi_ob_we;
@@ -222,6 +172,15 @@ module rb_ldpc_core #(
   wire diff_room = diff_used_q != DIFF_FULL;
   wire rq_room = !fe_last || (rq_used_q != RQ_FULL);
   wire wb_finish;
+  wire wb_take;
+  wire wb_pop;
+  wire wb_msg_we;
+  wire [MSG_ADDR_W-1:0] wb_msg_addr;
+  wire [LANES-1:0] wb_msg_data;
+  wire wb_post_we;
+  wire [LDPC_COL_W-1:0] wb_post_col;
+  wire [LDPC_COLUMN_W-1:0] wb_post_data;
+  wire [LDPC_ITER_W-1:0] wb_iterations;
   wire issue = head && !fe_err && !dup && !col_busy && diff_room && rq_room && !wb_finish;
   wire flush = decoding && (wb_finish || table_err);
   wire iss_ilast = {1'b0, iss_layer_q} == mb_q - 1'b1;
@@ -229,15 +188,7 @@ module rb_ldpc_core #(
     iss_ilast, iss_layer_q == 0, fe_last, iss_layer_q, iss_block_q, fe_shift, fe_col
   };
 
-  // write-back a block a clock, layer after layer
-  wire wb_avail = wb_rq_q != rq_wr_q;
-  wire [RQ_PTR_W-1:0] wb_entry = wb_rq_q[RQ_PTR_W-1:0];
-  wire wb_last = ({1'b0, wb_block_q} + 1'b1) == rq_weight_q[wb_entry];
-  wire w0 = decoding && wb_avail && !flush;
-  wire w1_pop = w1_valid_q && w1_last_q;
-
   wire rq_push = r4_valid_q && r4_meta_q[RM_LAST];
-  wire [RQ_PTR_W-1:0] rq_slot = rq_wr_q[RQ_PTR_W-1:0];
   wire [LDPC_COL_W-1:0] r4_block = r4_meta_q[RM_BLOCK_LSB+:LDPC_COL_W];
 
   // final pass and syndrome control
@@ -429,8 +380,8 @@ module rb_ldpc_core #(
       if (issue) begin
         pend_q[fe_col] <= 1'b1;
       end
-      if (w4_valid_q) begin
-        pend_q[w4_col_q] <= 1'b0;
+      if (wb_post_we) begin
+        pend_q[wb_post_col] <= 1'b0;
       end
     end
   end
@@ -445,9 +396,9 @@ module rb_ldpc_core #(
       rq_used_q   <= {RQ_USED_W{1'b0}};
     end else begin
       diff_used_q <= diff_used_q + {{(DIFF_USED_W - 1) {1'b0}}, issue} -
-          {{(DIFF_USED_W - 1) {1'b0}}, w0};
+          {{(DIFF_USED_W - 1) {1'b0}}, wb_take};
       rq_used_q <= rq_used_q + {{(RQ_USED_W - 1) {1'b0}}, issue && fe_last} -
-          {{(RQ_USED_W - 1) {1'b0}}, w1_pop};
+          {{(RQ_USED_W - 1) {1'b0}}, wb_pop};
     end
   end
 
@@ -509,176 +460,54 @@ module rb_ldpc_core #(
       .cn_comp_o  (cn_comp)
   );
 
-  // differences and layer results
+  // write the layer's minima after its last block
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diff_wr_q <= {DIFF_PTR_W{1'b0}};
-      rq_wr_q   <= {(RQ_PTR_W + 1) {1'b0}};
-      comp_we_q <= 1'b0;
-    end else if (flush) begin
-      diff_wr_q <= {DIFF_PTR_W{1'b0}};
-      rq_wr_q   <= {(RQ_PTR_W + 1) {1'b0}};
       comp_we_q <= 1'b0;
     end else begin
-      if (r4_valid_q) begin
-        diff_wr_q <= diff_wr_q + 1'b1;
-      end
-      if (rq_push) begin
-        rq_wr_q <= rq_wr_q + 1'b1;
-      end
-      comp_we_q <= rq_push;
+      comp_we_q <= rq_push && !flush;
     end
   end
 
   always @(posedge clk) begin
     comp_layer_q <= r4_meta_q[RM_LAYER_LSB+:LDPC_LAYER_W];
-    if (rq_push) begin
-      rq_min1_q[rq_slot]   <= cn_min1;
-      rq_min2_q[rq_slot]   <= cn_min2;
-      rq_index_q[rq_slot]  <= cn_index;
-      rq_parity_q[rq_slot] <= cn_parity;
-      rq_layer_q[rq_slot]  <= r4_meta_q[RM_LAYER_LSB+:LDPC_LAYER_W];
-      rq_weight_q[rq_slot] <= {1'b0, r4_block} + 1'b1;
-      rq_ifirst_q[rq_slot] <= r4_meta_q[RM_IFIRST];
-      rq_ilast_q[rq_slot]  <= r4_meta_q[RM_ILAST];
-    end
   end
 
-  // write-back issue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_rq_q    <= {(RQ_PTR_W + 1) {1'b0}};
-      wb_block_q <= {LDPC_COL_W{1'b0}};
-      diff_rd_q  <= {DIFF_PTR_W{1'b0}};
-      w1_valid_q <= 1'b0;
-    end else if (flush) begin
-      wb_rq_q    <= {(RQ_PTR_W + 1) {1'b0}};
-      wb_block_q <= {LDPC_COL_W{1'b0}};
-      diff_rd_q  <= {DIFF_PTR_W{1'b0}};
-      w1_valid_q <= 1'b0;
-    end else begin
-      w1_valid_q <= w0;
-      if (w0) begin
-        diff_rd_q <= diff_rd_q + 1'b1;
-        if (wb_last) begin
-          wb_rq_q    <= wb_rq_q + 1'b1;
-          wb_block_q <= {LDPC_COL_W{1'b0}};
-        end else begin
-          wb_block_q <= wb_block_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    w1_rq_q    <= wb_entry;
-    w1_block_q <= wb_block_q;
-    w1_last_q  <= wb_last;
-  end
-
-  // new posteriors
-  wire [LDPC_SHIFT_W-1:0] w1_shift = diff_rdata[DIFF_SHIFT_LSB+:LDPC_SHIFT_W];
-  wire w1_unshifted = w1_shift == 0;
-  wire [LDPC_SHIFT_W-1:0] w1_back = z_q[LDPC_SHIFT_W-1:0] - w1_shift;
-
-  rb_ldpc_core_update u_update (
-      .clk        (clk),
-      .up_offset_i(offset_q),
-      .up_diff_i  (diff_rdata[0+:LANE_DIFF_W]),
-      .up_min1_i  (rq_min1_q[w1_rq_q]),
-      .up_min2_i  (rq_min2_q[w1_rq_q]),
-      .up_index_i (rq_index_q[w1_rq_q]),
-      .up_parity_i(rq_parity_q[w1_rq_q]),
-      .up_block_i (w1_block_q),
-      .up_post_o  (up_post),
-      .up_msign_o (up_msign)
+  rb_ldpc_core_wb u_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_run_i(decoding),
+      .wb_start_i(state_q == ST_START),
+      .wb_flush_i(flush),
+      .wb_z_i(z_q),
+      .wb_mask_i(mask_q),
+      .wb_offset_i(offset_q),
+      .wb_et_i(et_q),
+      .wb_iter_i(iter_q),
+      .wb_push_i(rq_push),
+      .wb_min1_i(cn_min1),
+      .wb_min2_i(cn_min2),
+      .wb_index_i(cn_index),
+      .wb_parity_i(cn_parity),
+      .wb_layer_i(r4_meta_q[RM_LAYER_LSB+:LDPC_LAYER_W]),
+      .wb_block_i(r4_block),
+      .wb_ifirst_i(r4_meta_q[RM_IFIRST]),
+      .wb_ilast_i(r4_meta_q[RM_ILAST]),
+      .wb_diff_we_i(r4_valid_q),
+      .wb_diff_i({
+        r4_meta_q[RM_SHIFT_LSB+:LDPC_SHIFT_W], r4_meta_q[RM_COL_LSB+:LDPC_COL_W], cn_psign, cn_diff
+      }),
+      .wb_take_o(wb_take),
+      .wb_pop_o(wb_pop),
+      .wb_msg_we_o(wb_msg_we),
+      .wb_msg_addr_o(wb_msg_addr),
+      .wb_msg_data_o(wb_msg_data),
+      .wb_post_we_o(wb_post_we),
+      .wb_post_col_o(wb_post_col),
+      .wb_post_data_o(wb_post_data),
+      .wb_finish_o(wb_finish),
+      .wb_iterations_o(wb_iterations)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w2_valid_q <= 1'b0;
-      w3_valid_q <= 1'b0;
-      w4_valid_q <= 1'b0;
-    end else begin
-      w2_valid_q <= w1_valid_q && !flush;
-      w3_valid_q <= w2_valid_q && !flush;
-      w4_valid_q <= w3_valid_q && !flush;
-    end
-  end
-
-  always @(posedge clk) begin
-    w2_col_q     <= diff_rdata[DIFF_COL_LSB+:LDPC_COL_W];
-    w2_down_q    <= w1_unshifted ? {LDPC_SHIFT_W{1'b0}} : w1_back;
-    w2_up_q      <= w1_unshifted ? z_q : {1'b0, w1_shift};
-    w2_block_q   <= w1_block_q;
-    w2_layer_q   <= rq_layer_q[w1_rq_q];
-    w2_last_q    <= w1_last_q;
-    w2_ifirst_q  <= rq_ifirst_q[w1_rq_q];
-    w2_ilast_q   <= rq_ilast_q[w1_rq_q];
-    w2_oldsign_q <= diff_rdata[DIFF_PSIGN_LSB+:LANES];
-  end
-
-  // Check the written decisions of every row and note any change of sign. The iteration's
-  // flag travels with its last block, because the next iteration may already be writing back.
-  wire [LANES-1:0] w2_hard;
-  generate
-    for (r = 0; r < LANES; r = r + 1) begin : g_hard
-      assign w2_hard[r] = up_post[r*LDPC_LLR_W+LDPC_LLR_W-1];
-    end
-  endgenerate
-
-  wire w2_first = w2_block_q == 0;
-  wire [LANES-1:0] check_sum = ((w2_first ? {LANES{1'b0}} : check_q) ^ w2_hard) & mask_q;
-  wire w2_changed = ((w2_hard ^ w2_oldsign_q) & mask_q) != 0;
-  wire w2_row_fail = w2_last_q && (check_sum != 0);
-  wire w2_clean = ((w2_ifirst_q && w2_first) ? 1'b1 : clean_q) && !w2_changed && !w2_row_fail;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_q <= {LANES{1'b0}};
-      clean_q <= 1'b0;
-    end else if (w2_valid_q) begin
-      check_q <= check_sum;
-      clean_q <= w2_clean;
-    end
-  end
-
-  always @(posedge clk) begin
-    w3_col_q   <= w2_col_q;
-    w3_end_q   <= w2_last_q && w2_ilast_q;
-    w3_clean_q <= w2_clean;
-    w4_col_q   <= w3_col_q;
-    w4_end_q   <= w3_end_q;
-    w4_clean_q <= w3_clean_q;
-  end
-
-  rb_ldpc_shift #(
-      .ELEM_W(LDPC_LLR_W)
-  ) u_write_rotate (
-      .clk      (clk),
-      .sh_data_i(up_post),
-      .sh_mask_i(mask_q),
-      .sh_down_i(w2_down_q),
-      .sh_up_i  (w2_up_q),
-      .sh_data_o(write_rot)
-  );
-
-  // end decoding after the last iteration or when early termination holds
-  wire w4_iter_end = w4_valid_q && w4_end_q;
-  assign wb_finish = decoding && w4_iter_end &&
-      ((et_q && w4_clean_q) || (wb_iter_q + 1'b1 == iter_q));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_iter_q  <= {LDPC_ITER_W{1'b0}};
-      res_iter_q <= {LDPC_ITER_W{1'b0}};
-    end else if (state_q == ST_START) begin
-      wb_iter_q <= {LDPC_ITER_W{1'b0}};
-    end else if (w4_iter_end) begin
-      wb_iter_q  <= wb_iter_q + 1'b1;
-      res_iter_q <= wb_iter_q + 1'b1;
-    end
-  end
 
   // final pass over the columns
   always @(posedge clk or negedge rst_n) begin
@@ -734,7 +563,7 @@ module rb_ldpc_core #(
 
   // output slots
   wire [LDPC_RES_W-1:0] done_status = error_push ? RES_TABLE_ERR :
-      {1'b0, fi_parity, res_iter_q, fi_flips};
+      {1'b0, fi_parity, wb_iterations, fi_flips};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -788,9 +617,9 @@ module rb_ldpc_core #(
           .ram_re_i   (post_re && (dec_buf_q == b)),
           .ram_raddr_i(post_raddr),
           .ram_rdata_o(post_rdata[b]),
-          .ram_we_i   (loading ? ld_we_i : w4_valid_q),
-          .ram_waddr_i(loading ? ld_col_i : w4_col_q),
-          .ram_wdata_i(loading ? ld_post : write_rot)
+          .ram_we_i   (loading ? ld_we_i : wb_post_we),
+          .ram_waddr_i(loading ? ld_col_i : wb_post_col),
+          .ram_wdata_i(loading ? ld_post : wb_post_data)
       );
     end
   endgenerate
@@ -818,9 +647,9 @@ module rb_ldpc_core #(
       .ram_re_i   (issue),
       .ram_raddr_i({iss_layer_q, iss_block_q}),
       .ram_rdata_o(msg_rdata),
-      .ram_we_i   (w2_valid_q),
-      .ram_waddr_i({w2_layer_q, w2_block_q}),
-      .ram_wdata_i(up_msign)
+      .ram_we_i   (wb_msg_we),
+      .ram_waddr_i(wb_msg_addr),
+      .ram_wdata_i(wb_msg_data)
   );
 
   // row minima and index, one word per layer
@@ -835,22 +664,6 @@ module rb_ldpc_core #(
       .ram_we_i   (comp_we_q),
       .ram_waddr_i({1'b0, comp_layer_q}),
       .ram_wdata_i(cn_comp)
-  );
-
-  // differences from read to write-back
-  rb_ram_1r1w #(
-      .DEPTH(DIFF_DEPTH),
-      .WIDTH(DIFF_WORD_W)
-  ) u_diff (
-      .clk(clk),
-      .ram_re_i(w0),
-      .ram_raddr_i(diff_rd_q),
-      .ram_rdata_o(diff_rdata),
-      .ram_we_i(r4_valid_q),
-      .ram_waddr_i(diff_wr_q),
-      .ram_wdata_i({
-        r4_meta_q[RM_SHIFT_LSB+:LDPC_SHIFT_W], r4_meta_q[RM_COL_LSB+:LDPC_COL_W], cn_psign, cn_diff
-      })
   );
 
   // decoded information beats of both slots
