@@ -197,7 +197,45 @@ The plain-loop comparison is the exact check.
 The self-test imports ``numpy``, ``scipy`` and ``ldpc``. The case generator and the other modules
 need only ``numpy``.
 
-``make ldpc-model-fer`` runs ``baseline.py`` over 2,000 frames a point for the rate-1/2 and
-rate-3/4 reference codes at iteration limit 10, offset 1 and early termination on. It prints the
-Eb/N0 of frame error rate 1% for both decoders and fails when the bit-true decoder needs more than
-0.3 dB above the floating-point one. It takes about 15 minutes and does not run in CI.
+Error-rate baseline
+-------------------
+
+``make ldpc-model-fer`` runs ``baseline.py`` over 2,000 frames a point, on a 0.1 dB grid, for the
+rate-1/2 code at offset 2 and the rate-3/4 code at offset 1, with iteration limit 10 and early
+termination on. Both decoders see the same noise. It prints the Eb/N0 of frame error rate 1% of
+each decoder, interpolated on a log scale between the two grid points around it, and fails when
+the bit-true decoder needs more than 0.3 dB above the floating-point one. It takes about 15
+minutes and does not run in CI. Because the core is bit-exact to the bit-true decoder, its gap is
+the design's gap. You can pass other codes and offsets as ``name:offset``.
+
+.. list-table:: Eb/N0 at frame error rate 1%, iteration limit 10
+   :header-rows: 1
+
+   * - code
+     - offset
+     - floating point
+     - bit-true
+     - gap
+     - measured by
+   * - ``r12_n2048``
+     - 2
+     - 1.92 dB
+     - 2.01 dB
+     - 0.09 dB
+     - ``make ldpc-model-fer``
+   * - ``r34_n2048``
+     - 1
+     - 2.91 dB
+     - 3.00 dB
+     - 0.09 dB
+     - ``make ldpc-model-fer``
+   * - ``r12_n2048``
+     - 1
+     - 1.92 dB
+     - 2.19 dB
+     - 0.28 dB
+     - ``python3 dv/ldpc/model/baseline.py r12_n2048:1``
+
+Offset 1, the reset value of ``PROF_DEC``, leaves the rate-1/2 code 0.02 dB inside the limit,
+which is within the statistical spread of 2,000 frames (a run on a 0.2 dB grid gave 0.32 dB), so
+program offset 2 for it.
