@@ -218,7 +218,8 @@ def main():
         mask = base >= 0
         blocks = int(mask.sum())
         clocks = layer_clocks(code, args.latency)
-        print("%s: n %d k %d, %d blocks, girth %s" % (name, code.n, code.k, blocks, girth(code)))
+        shortest = girth(code)
+        print("%s: n %d k %d, %d blocks, girth %s" % (name, code.n, code.k, blocks, shortest))
         print("  column degrees %s" % degree_text(mask.sum(axis=0)))
         print("  row degrees %s" % degree_text(mask.sum(axis=1)))
         print("  P %d: %d clocks per iteration, %d stall clocks over %d blocks"
@@ -231,7 +232,7 @@ def main():
             word = encoder.encode(word_rng.integers(0, 2, code.k, dtype=np.uint8))
             bad += not code.check(word)
         print("  encoder %s: %d of %d words fail H c = 0" % (encoder.method, bad, args.words))
-        failed |= bad > 0 or encoder.method != "dual-diagonal"
+        failed |= bad > 0 or encoder.method != "dual-diagonal" or shortest is None or shortest < 6
 
     write_header(args.header, codes)
     if failed:
