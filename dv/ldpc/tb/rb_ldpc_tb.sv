@@ -260,6 +260,18 @@ module rb_ldpc_tb;
     $display("tb: IRQ_STATUS 0x%08h, IRQ_ENABLE 0x%08h, irq %b", causes, enables, irq);
   endtask
 
+  // Release reset between clock edges and start the register setup in the first clock.
+  task automatic release_and_set_up();
+    bit ok;
+    repeat (ResetClocks) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("tb: reset released at clock %0d", cycle);
+    u_apb.run_file({case_dir, "/apb.txt"}, ok);
+    if (!ok) fail("apb.txt failed");
+    $display("tb: register setup done at clock %0d", cycle);
+  endtask
+
   // Main sequence
   initial begin
     bit ok;
@@ -304,14 +316,7 @@ module rb_ldpc_tb;
     $display("tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, reset at %0d%%, watchdog %0d clocks",
              case_dir, seed, out_busy, in_idle, out_hold, reset_at, watchdog_clocks);
 
-    // Release reset between clock edges and start the register setup in the first clock.
-    repeat (ResetClocks) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    $display("tb: reset released at clock %0d", cycle);
-    u_apb.run_file({case_dir, "/apb.txt"}, ok);
-    if (!ok) fail("apb.txt failed");
-    $display("tb: register setup done at clock %0d", cycle);
+    release_and_set_up();
 
     // With +reset_at, play part of the input, reset the pool in traffic and start again. The
     // output seen before the reset must be a prefix of the expected output.
@@ -335,13 +340,7 @@ module rb_ldpc_tb;
       u_src.stop_request = 0;
       u_sink.restart();
       u_apb.after_reset = 1;
-      repeat (ResetClocks) @(posedge clk);
-      @(negedge clk);
-      rst_n = 1'b1;
-      $display("tb: reset released at clock %0d", cycle);
-      u_apb.run_file({case_dir, "/apb.txt"}, ok);
-      if (!ok) fail("apb.txt failed after the reset in traffic");
-      $display("tb: register setup done again at clock %0d", cycle);
+      release_and_set_up();
     end
 
     // Play the input while the sink checks the output.
