@@ -360,6 +360,21 @@ generator makes the test fail.
 Known issues
 ------------
 
+These cover points of the pool's checkers are not reached by any LDPC case yet, and stand in
+``COVER_KNOWN``:
+
+- ``rb_ldpc_in_chk.c_back_to_back``, a packet's first LLR beat in the clock in which the previous
+  packet writes its last column. It needs Z below 16 with the last beat completing two columns
+  and the next packet right behind, which ``ldpc_z_odd`` (Z = 13, 20% input gaps) does not give.
+- ``rb_ldpc_out_chk.c_same_core``, a core's packet leaving in the clock after that core's previous
+  ``res_done``. It needs two packets in a row on one core with the second already finished, so
+  sparse input under output backpressure.
+- ``rb_ldpc_reg_chk.c_clear_event``, ``STAT_CLEAR`` in the clock of a header acceptance. No case
+  writes ``STAT_CLEAR`` during traffic, because the expected statistics of ``final.txt`` count
+  every packet of the case.
+- ``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
+  nor the output buffer is pushed while full.
+
 These tests of the plan are not built yet:
 
 - The throughput run at 512 Mbit/s with the reference rate-1/2 and rate-3/4 codes, iteration
