@@ -89,7 +89,10 @@ cores and an order queue of 8, and one model for each port.
 A run goes as follows. The testbench reads ``tb.txt``, ``in.txt`` and ``out.txt`` and stops with a
 failure if a file is missing or holds a line it cannot parse. It holds ``rst_n`` low for 20
 clocks, releases it between clock edges and starts ``apb.txt`` in the first clock after the
-release. When ``apb.txt`` is done it starts the input and the output backpressure together.
+release. When ``apb.txt`` is done it starts the input and the output backpressure together, and
+times a ``STAT_CLEAR`` write to complete in the clock in which the first header beat is taken
+(from the clocks that a first ``STAT_CLEAR`` write took). The clear goes first, so ``final.txt``
+still finds every header counted.
 While packets flow, the APB master reads a register or a table entry every 1 to 100 clocks:
 ``ID`` (compared with its value), ``STATUS`` and ``PROF_BUSY`` (no ``pslverr``), and table entries
 that ``apb.txt`` wrote (compared in their fields). Table reads are always allowed and take a core's
@@ -369,9 +372,6 @@ These cover points of the pool's checkers are not reached by any LDPC case yet, 
 - ``rb_ldpc_out_chk.c_same_core``, a core's packet leaving in the clock after that core's previous
   ``res_done``. It needs two packets in a row on one core with the second already finished, so
   sparse input under output backpressure.
-- ``rb_ldpc_reg_chk.c_clear_event``, ``STAT_CLEAR`` in the clock of a header acceptance. No case
-  writes ``STAT_CLEAR`` during traffic, because the expected statistics of ``final.txt`` count
-  every packet of the case.
 - ``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
   nor the output buffer is pushed while full.
 

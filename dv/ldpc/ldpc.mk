@@ -33,7 +33,7 @@ TEST_NAMES += $(LDPC_TEST_NAMES)
 COV_TESTS += $(filter-out $(KNOWN_FAIL:%=%.%),$(LDPC_VL_TESTS))
 # Cover points of the pool's checkers that no LDPC case reaches yet, each under Known issues in
 # the LDPC verification document.
-COVER_KNOWN += rb_ldpc_in_chk.c_back_to_back rb_ldpc_out_chk.c_same_core rb_ldpc_reg_chk.c_clear_event
+COVER_KNOWN += rb_ldpc_in_chk.c_back_to_back rb_ldpc_out_chk.c_same_core
 KNOWN_ISSUE_DOCS += doc/ldpc/verification.rst
 
 .PHONY: ldpc-lint ldpc-elab ldpc-test

@@ -28,6 +28,8 @@ module rb_ldpc_apb_master
   // table entries written without pslverr, for the reads in traffic
   bit  [31:0] table_written [bit [13:0]];
   bit  after_reset = 1;
+  int  last_wait = 0;
+  bit  busy = 0;
 
   `include "rb_ldpc_defs.vh"
   `include "rb_ldpc_regs.vh"
@@ -50,8 +52,11 @@ module rb_ldpc_apb_master
                           output bit [31:0] read_data, output bit error);
     int wait_clocks;
     int limit;
+
+    // wait for reset and for a transfer of another caller
+    while (busy || rst_n !== 1'b1) @(posedge clk);
+    busy = 1;
     limit = after_reset ? first_ready_limit : ready_limit;
-    while (rst_n !== 1'b1) @(posedge clk);
 
     // Leave an idle clock after the previous transfer. Verilator can commit two nonblocking
     // writes of one signal in one time step out of order when they come from different calls.
@@ -74,6 +79,7 @@ module rb_ldpc_apb_master
     end while (pready !== 1'b1 && wait_clocks < poll_limit);
     read_data = prdata;
     error = pslverr;
+    last_wait = wait_clocks;
     if (pready !== 1'b1) begin
       fail($sformatf("%s 0x%04h: no pready", is_write ? "write" : "read", address));
     end else if (wait_clocks > limit) begin
@@ -88,6 +94,7 @@ module rb_ldpc_apb_master
     pwrite  <= 1'b0;
     last_end = $time;
     after_reset = 0;
+    busy = 0;
     transfers++;
   endtask
 

@@ -64,7 +64,7 @@ module rb_ldpc_axis_src
   endtask
 
   // Offer every beat in turn and hold it until taken, until stop_request. Within a packet a beat
-  // may wait one clock at most.
+  // may wait one clock at most. The first beat is offered at once.
   task automatic play();
     bit header;
     header = 1;
@@ -75,7 +75,7 @@ module rb_ldpc_axis_src
     for (int n = 0; n < beat_data.size() && !stop_request; n++) begin
       int stalls;
       random_state = rb_tb_pkg::next_random(random_state);
-      if (int'(random_state % 100) < idle_percent) begin
+      if (n > 0 && int'(random_state % 100) < idle_percent) begin
         tvalid <= 1'b0;
         @(posedge clk);
       end

@@ -48,6 +48,7 @@ module rb_ldpc_tb;
   bit             reads_stop = 0;
   bit             reads_running = 0;
   int             reads_done = 0;
+  bit             first_clear_done = 1;
   int             tb_errors = 0;
   bit             finished = 0;
   int             reset_edges = 0;
@@ -220,6 +221,7 @@ module rb_ldpc_tb;
     bit [13:0] entries[$];
     reads_running = 1;
     foreach (u_apb.table_written[address]) entries.push_back(address);
+    while (!first_clear_done && !reads_stop) @(posedge clk);
     while (!reads_stop) begin
       int pick;
       repeat (1 + roll(100)) @(posedge clk);
@@ -258,6 +260,26 @@ module rb_ldpc_tb;
       fail($sformatf("irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h", irq, causes, enables));
     end
     $display("tb: IRQ_STATUS 0x%08h, IRQ_ENABLE 0x%08h, irq %b", causes, enables, irq);
+  endtask
+
+  // Write STAT_CLEAR so that it completes in the clock in which the first header beat is taken,
+  // where the clear goes first and STAT_PKT_IN counts the header. A first write measures the
+  // write's clocks. If tready holds the header, the clear comes earlier, which changes no count.
+  task automatic clear_with_first_header();
+    int clocks;
+    u_apb.write(LDPC_REG_STAT_CLEAR, 32'h1, 1'b0);
+    clocks = u_apb.last_wait;
+    repeat (2) @(posedge clk);
+    fork
+      begin
+        u_apb.write(LDPC_REG_STAT_CLEAR, 32'h1, 1'b0);
+        first_clear_done = 1;
+      end
+      begin
+        repeat (clocks) @(posedge clk);
+        u_src.play();
+      end
+    join
   endtask
 
   // Release reset between clock edges and start the register setup in the first clock.
@@ -346,8 +368,9 @@ module rb_ldpc_tb;
     // Play the input while the sink checks the output.
     u_sink.hold_from = u_sink.clock;
     u_sink.enabled = 1;
+    first_clear_done = 0;
     fork
-      u_src.play();
+      clear_with_first_header();
       read_in_traffic();
       begin
         while (!u_sink.done()) @(posedge clk);
