@@ -256,6 +256,8 @@ given here as their designers state them.
      - ``res_valid_o`` and ``res_status_o`` hold until ``res_done_i``
    * - ``a_busy``
      - ``busy_o`` is high while ``res_valid_o`` is high or ``ld_free_o`` is low
+   * - ``a_buffers``
+     - while the core holds a codeword, the loading posterior memory is never the decoding one
    * - ``a_slot_write``, ``a_slot_count``
      - no write into an output slot that holds a result not yet popped, and the slot count
        equals the slots held
@@ -320,9 +322,9 @@ given here as their designers state them.
        departure event per packet (``a_status_marked``), ``tlast`` on the ⌈k/128⌉-th
        information beat (``a_info_last``), a core's status beat only while its ``res_valid`` is
        high (``a_head_finished``), no pop of an empty order queue (``a_pop``), no push into a
-       full output buffer (``a_buffer``), and per core: ``res_rd`` and ``res_done`` only with
-       ``res_valid`` (``a_read_valid``), ``res_done`` never two clocks in a row
-       (``a_done_once``); covers ``c_same_core``, ``c_full``
+       full output buffer (``a_buffer``), and per core ``res_rd`` and ``res_done`` only with
+       ``res_valid`` (``a_read_valid``); covers ``c_same_core`` (a core's packet leaving in the
+       clock after that core's previous ``res_done``) and ``c_full``
    * - ``rb_ldpc_reg_chk``
      - every access completes within four clocks of its setup phase (``a_wait``), one table
        access at a time (``a_one_access``, ``a_done_pending``), ``pready`` only with ``psel``
