@@ -215,12 +215,14 @@ every run. The testbench seed (``SEED``, default 1) sets the grants, gaps, reads
      - one noisy packet of each reference code
    * - ``ldpc_mixed``
      - pool
-     - 20 packets of seven profiles in shuffled order across both cores, with a short, a long, a
-       header-only, a disabled-profile and a table-error packet, refused register writes and an
-       unmapped access, 30% output backpressure and 10% input gaps
+     - 24 packets of seven profiles in shuffled order across both cores, with a short, a long, a
+       header-only, a disabled-profile and a table-error packet and short noiseless packets,
+       refused register writes and an unmapped access, 50% output backpressure and 60% input
+       gaps, so that one core's packets follow each other
    * - ``ldpc_z_odd``
      - pool
-     - Z = 13, 27, 36 and 45, so that block columns start inside a beat
+     - Z = 8, 12, 13, 27, 36 and 45, so that block columns start inside a beat and, for Z = 8 and
+       12, the last beat completes two columns, with 5% input gaps
    * - ``ldpc_both_busy``
      - pool
      - ten reference packets at 10 iterations with 90% output backpressure, so that both cores
@@ -288,11 +290,11 @@ given here as their designers state them.
      - ``tvalid`` held until ``tready`` (``a_held``), ``tdata`` and ``tlast`` stable while
        waiting (``a_stable``), ``s_axis_tready`` and ``m_axis_tvalid`` low in reset
        (``a_reset``), no unknown handshake or data (``a_known``); cover ``c_stall``
-   * - ``rb_apb_chk`` (the demodulator's, with the port reset)
-     - ``a_access``, ``a_hold``, ``a_known_ready``, ``a_known_response``, ``a_reset``,
-       ``a_release`` (``pready`` low in the two clocks after ``rst_n`` rises), ``a_irq_reset``,
-       ``a_irq_known``. ``a_sweep`` is vacuous here, because its single clock lies inside the
-       synchronizer's reset. Covers ``c_error`` and ``c_wait``.
+   * - ``rb_ldpc_apb_chk``
+     - ``a_access``, ``a_hold``, completion within four clocks of the setup phase (``a_wait``),
+       ``a_known_ready``, ``a_known_response``, ``pready`` and ``irq`` low in the synchronized
+       reset after its first clock edge (``a_reset``), ``a_irq_known``; covers ``c_error`` and
+       ``c_wait``
    * - ``rb_fifo_chk`` (the demodulator's) on the order queue and the output buffer
      - ``a_no_overflow``, ``a_no_underflow``, ``a_bound``, ``a_flags``, ``a_count``; covers
        ``c_full`` and ``c_full_push_pop``, the second unreachable in the pool because nothing
@@ -326,8 +328,7 @@ given here as their designers state them.
        ``res_valid`` (``a_read_valid``); covers ``c_same_core`` (a core's packet leaving in the
        clock after that core's previous ``res_done``) and ``c_full``
    * - ``rb_ldpc_reg_chk``
-     - every access completes within four clocks of its setup phase (``a_wait``), one table
-       access at a time (``a_one_access``, ``a_done_pending``), ``pready`` only with ``psel``
+     - one table access at a time (``a_one_access``, ``a_done_pending``), ``pready`` only with ``psel``
        and for one clock (``a_ready_selected``, ``a_ready_once``), an interrupt event sets its
        bit whatever the W1C write in the same clock (``a_event_sets``), ``irq`` equal to
        ``|(IRQ_STATUS & IRQ_ENABLE)`` (``a_irq``), ``STAT_PKT_IN`` after ``STAT_CLEAR`` holding
