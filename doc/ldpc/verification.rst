@@ -366,17 +366,9 @@ generator makes the test fail.
 Known issues
 ------------
 
-These cover points of the pool's checkers are not reached by any LDPC case yet, and stand in
-``COVER_KNOWN``:
-
-- ``rb_ldpc_in_chk.c_back_to_back``, a packet's first LLR beat in the clock in which the previous
-  packet writes its last column. It needs Z below 16 with the last beat completing two columns
-  and the next packet right behind, which ``ldpc_z_odd`` (Z = 13, 20% input gaps) does not give.
-- ``rb_ldpc_out_chk.c_same_core``, a core's packet leaving in the clock after that core's previous
-  ``res_done``. It needs two packets in a row on one core with the second already finished, so
-  sparse input under output backpressure.
-- ``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
-  nor the output buffer is pushed while full.
+``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
+nor the output buffer is pushed while full. It is listed in ``COVER_KNOWN`` for the demodulator
+already.
 
 These tests of the plan are not built yet:
 

@@ -31,9 +31,6 @@ LDPC_TEST_NAMES := $(LDPC_VL_TESTS) $(LDPC_CORE_CASES:%=%.ldpc-core-sim) \
 	$(LDPC_TOP_CASES:%=%.ldpc-sim) $(LDPC_RESET_CASES:%=%.ldpc-reset-sim)
 TEST_NAMES += $(LDPC_TEST_NAMES)
 COV_TESTS += $(filter-out $(KNOWN_FAIL:%=%.%),$(LDPC_VL_TESTS))
-# Cover points of the pool's checkers that no LDPC case reaches yet, each under Known issues in
-# the LDPC verification document.
-COVER_KNOWN += rb_ldpc_in_chk.c_back_to_back rb_ldpc_out_chk.c_same_core
 KNOWN_ISSUE_DOCS += doc/ldpc/verification.rst
 
 .PHONY: ldpc-lint ldpc-elab ldpc-test
