@@ -380,4 +380,5 @@ These tests of the plan are not built yet:
   pool first, so the first beat comes after ``apb.txt``.
 - The output held for 100 µs, then released. ``ldpc_both_busy`` holds the output in 90% of
   clocks at random instead.
-- The frame error rate against the floating-point decoder.
+- The frame error rate of the design. The model compares its own bit-true and floating-point
+  decoders with ``make ldpc-model-fer``.
