@@ -17,19 +17,19 @@ module rb_ldpc_apb_master
 
   // An access completes at most four clocks after its setup phase. The first access after reset
   // may also wait for the reset synchronizer.
-  int  ready_limit = 4;
-  int  first_ready_limit = 64;
-  int  poll_limit = 200000;
-  int  poll_interval = 8;
-  int  errors = 0;
-  int  transfers = 0;
+  int ready_limit = 4;
+  int first_ready_limit = 64;
+  int poll_limit = 200000;
+  int poll_interval = 8;
+  int errors = 0;
+  int transfers = 0;
   time last_end = 0;
 
   // table entries written without pslverr, for the reads in traffic
-  bit  [31:0] table_written [bit [13:0]];
-  bit  after_reset = 1;
-  int  last_wait = 0;
-  bit  busy = 0;
+  bit [31:0] table_written[bit [13:0]];
+  bit after_reset = 1;
+  int last_wait = 0;
+  bit busy = 0;
 
   `include "rb_ldpc_defs.vh"
   `include "rb_ldpc_regs.vh"
@@ -55,7 +55,7 @@ module rb_ldpc_apb_master
 
     // wait for reset and for a transfer of another caller
     while (busy || rst_n !== 1'b1) @(posedge clk);
-    busy = 1;
+    busy  = 1;
     limit = after_reset ? first_ready_limit : ready_limit;
 
     // Leave an idle clock after the previous transfer. Verilator can commit two nonblocking
@@ -83,8 +83,13 @@ module rb_ldpc_apb_master
     if (pready !== 1'b1) begin
       fail($sformatf("%s 0x%04h: no pready", is_write ? "write" : "read", address));
     end else if (wait_clocks > limit) begin
-      fail($sformatf("%s 0x%04h: pready after %0d clocks, limit %0d", is_write ? "write" : "read",
-                     address, wait_clocks, limit));
+      fail($sformatf(
+           "%s 0x%04h: pready after %0d clocks, limit %0d",
+           is_write ? "write" : "read",
+           address,
+           wait_clocks,
+           limit
+           ));
     end
     if ($isunknown(pslverr) || (!is_write && $isunknown(prdata))) begin
       fail($sformatf("%s 0x%04h: pslverr or prdata unknown", is_write ? "write" : "read", address));
@@ -104,8 +109,8 @@ module rb_ldpc_apb_master
     bit error;
     transfer(1'b1, address, data, unused, error);
     if (error != want_error) begin
-      fail($sformatf("write 0x%04h = 0x%08h: pslverr %0d, expected %0d", address, data, error,
-                     want_error));
+      fail($sformatf(
+           "write 0x%04h = 0x%08h: pslverr %0d, expected %0d", address, data, error, want_error));
     end
     if (!want_error && address >= LDPC_REG_TABLE_BASE) table_written[address] = data;
   endtask
@@ -117,8 +122,13 @@ module rb_ldpc_apb_master
     transfer(1'b0, address, 32'h0, data, error);
     if (error) fail($sformatf("read 0x%04h: unexpected pslverr", address));
     if ((data & mask) != value) begin
-      fail($sformatf("read 0x%04h gave 0x%08h, masked 0x%08h, expected 0x%08h", address, data,
-                     data & mask, value));
+      fail($sformatf(
+           "read 0x%04h gave 0x%08h, masked 0x%08h, expected 0x%08h",
+           address,
+           data,
+           data & mask,
+           value
+           ));
     end
   endtask
 
@@ -128,7 +138,8 @@ module rb_ldpc_apb_master
     bit error;
     transfer(1'b0, address, 32'h0, data, error);
     if (!error) fail($sformatf("read 0x%04h: no pslverr", address));
-    if (data != 32'h0) fail($sformatf("read 0x%04h with pslverr gave 0x%08h, expected 0", address, data));
+    if (data != 32'h0)
+      fail($sformatf("read 0x%04h with pslverr gave 0x%08h, expected 0", address, data));
   endtask
 
   // Read until the masked value matches.
@@ -145,8 +156,10 @@ module rb_ldpc_apb_master
       end
       if ((data & mask) == value) break;
       if (waited > poll_limit) begin
-        fail($sformatf("poll 0x%04h for 0x%08h under 0x%08h timed out, last 0x%08h", address,
-                       value, mask, data));
+        fail(
+            $sformatf(
+            "poll 0x%04h for 0x%08h under 0x%08h timed out, last 0x%08h", address, value, mask, data
+            ));
         break;
       end
       repeat (poll_interval) @(posedge clk);
@@ -160,7 +173,9 @@ module rb_ldpc_apb_master
     bit [31:0] first;
     bit [31:0] second;
     parsed = 0;
-    if (words.size() < 2 || !parse_hex_digits(words[1], 4, address) || address[WideBits-1:14] != 0) begin
+    if (words.size() < 2 || !parse_hex_digits(
+            words[1], 4, address
+        ) || address[WideBits-1:14] != 0) begin
       return;
     end
     if ((words[0] == "W" || words[0] == "WE") && words.size() == 3) begin

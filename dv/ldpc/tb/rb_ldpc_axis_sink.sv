@@ -12,25 +12,25 @@ module rb_ldpc_axis_sink
 );
 
   // out.txt, one entry per beat
-  bit          expected_last [$];
-  bit  [127:0] expected_data [$];
-  bit  [127:0] expected_mask [$];
+  bit                  expected_last       [$];
+  bit          [127:0] expected_data       [$];
+  bit          [127:0] expected_mask       [$];
 
-  int unsigned random_state = 1;
-  int          busy_percent = 0;
-  longint      hold_from = -1;
-  longint      hold_clocks = 0;
-  bit          enabled = 0;
-  int          errors = 0;
-  int          beats_checked = 0;
-  int          packets_checked = 0;
-  int          packet_beat = 0;
-  longint      clock = 0;
+  int unsigned         random_state = 1;
+  int                  busy_percent = 0;
+  longint              hold_from = -1;
+  longint              hold_clocks = 0;
+  bit                  enabled = 0;
+  int                  errors = 0;
+  int                  beats_checked = 0;
+  int                  packets_checked = 0;
+  int                  packet_beat = 0;
+  longint              clock = 0;
 
   // the beat offered in the previous clock and not taken
-  bit          offered = 0;
-  bit  [127:0] offered_data;
-  bit          offered_last;
+  bit                  offered = 0;
+  bit          [127:0] offered_data;
+  bit                  offered_last;
 
   initial tready = 1'b0;
 
@@ -62,8 +62,13 @@ module rb_ldpc_axis_sink
       bit [127:0] data;
       bit [127:0] mask;
       split_words(lines[n].text, words);
-      if (words.size() != 3 || !parse_range(words[0], 0, 1, last) ||
-          !parse_beat(words[1], data) || !parse_beat(words[2], mask)) begin
+      if (words.size() != 3 || !parse_range(
+              words[0], 0, 1, last
+          ) || !parse_beat(
+              words[1], data
+          ) || !parse_beat(
+              words[2], mask
+          )) begin
         fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
         ok = 0;
         break;
@@ -92,13 +97,25 @@ module rb_ldpc_axis_sink
         int n;
         n = beats_checked;
         if (n >= expected_data.size()) begin
-          fail($sformatf("beat %0d past the %0d expected: 0x%032h last %b", n,
-                         expected_data.size(), tdata, tlast));
+          fail($sformatf(
+               "beat %0d past the %0d expected: 0x%032h last %b",
+               n,
+               expected_data.size(),
+               tdata,
+               tlast
+               ));
         end else if ((tdata & expected_mask[n]) !== expected_data[n] ||
                      tlast !== expected_last[n]) begin
-          fail($sformatf("packet %0d beat %0d: 0x%032h last %b, expected 0x%032h last %b under 0x%032h",
-                         packets_checked, packet_beat, tdata, tlast, expected_data[n], expected_last[n],
-                         expected_mask[n]));
+          fail($sformatf(
+               "packet %0d beat %0d: 0x%032h last %b, expected 0x%032h last %b under 0x%032h",
+               packets_checked,
+               packet_beat,
+               tdata,
+               tlast,
+               expected_data[n],
+               expected_last[n],
+               expected_mask[n]
+               ));
         end
         beats_checked++;
         packet_beat++;

@@ -12,17 +12,17 @@ module rb_ldpc_axis_src
 );
 
   // in.txt, one entry per beat
-  bit          beat_last   [$];
-  bit  [127:0] beat_data   [$];
+  bit                  beat_last        [$];
+  bit          [127:0] beat_data        [$];
 
-  int unsigned random_state = 1;
-  int          idle_percent = 0;
-  int          errors = 0;
-  int          beats_sent = 0;
-  int          packets_sent = 0;
-  bit          playing = 0;
-  bit          stop_request = 0;
-  longint      clock = 0;
+  int unsigned         random_state = 1;
+  int                  idle_percent = 0;
+  int                  errors = 0;
+  int                  beats_sent = 0;
+  int                  packets_sent = 0;
+  bit                  playing = 0;
+  bit                  stop_request = 0;
+  longint              clock = 0;
 
   initial begin
     tvalid = 1'b0;
@@ -47,8 +47,11 @@ module rb_ldpc_axis_src
       longint last;
       bit [127:0] data;
       split_words(lines[n].text, words);
-      if (words.size() != 2 || !parse_range(words[0], 0, 1, last) ||
-          !parse_beat(words[1], data)) begin
+      if (words.size() != 2 || !parse_range(
+              words[0], 0, 1, last
+          ) || !parse_beat(
+              words[1], data
+          )) begin
         fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
         ok = 0;
         break;

@@ -26,46 +26,46 @@ module rb_ldpc_core_tb;
     int                  line;
   } codeword_t;
 
-  logic                           clk;
-  logic                           rst_n;
-  longint                         cycle;
+  logic                            clk;
+  logic                            rst_n;
+  longint                          cycle;
 
   // core ports
-  logic                           ld_free_o;
-  logic                           ld_we_i;
-  logic     [  LDPC_COL_W-1:0]    ld_col_i;
-  logic     [LDPC_COLUMN_W-1:0]   ld_data_i;
-  logic                           ld_start_i;
-  logic     [  LDPC_PAR_W-1:0]    ld_params_i;
-  logic                           tbl_req_o;
-  logic     [LDPC_TADDR_W-1:0]    tbl_addr_o;
-  logic                           tbl_gnt_i;
-  logic     [   LDPC_TE_W-1:0]    tbl_data_i;
-  logic                           res_valid_o;
-  logic     [  LDPC_RES_W-1:0]    res_status_o;
-  logic                           res_rd_i;
-  logic     [LDPC_OUT_BEAT_W-1:0] res_beat_i;
-  logic     [ LDPC_BEAT_W-1:0]    res_data_o;
-  logic                           res_done_i;
-  logic                           busy_o;
+  logic                            ld_free_o;
+  logic                            ld_we_i;
+  logic      [     LDPC_COL_W-1:0] ld_col_i;
+  logic      [  LDPC_COLUMN_W-1:0] ld_data_i;
+  logic                            ld_start_i;
+  logic      [     LDPC_PAR_W-1:0] ld_params_i;
+  logic                            tbl_req_o;
+  logic      [   LDPC_TADDR_W-1:0] tbl_addr_o;
+  logic                            tbl_gnt_i;
+  logic      [      LDPC_TE_W-1:0] tbl_data_i;
+  logic                            res_valid_o;
+  logic      [     LDPC_RES_W-1:0] res_status_o;
+  logic                            res_rd_i;
+  logic      [LDPC_OUT_BEAT_W-1:0] res_beat_i;
+  logic      [    LDPC_BEAT_W-1:0] res_data_o;
+  logic                            res_done_i;
+  logic                            busy_o;
 
   // case contents
-  string                          case_dir;
-  int                             seed;
-  bit       [   LDPC_TE_W-1:0]    table_copy          [TableSize];
-  int                             table_lines;
-  codeword_t                      codewords           [$];
-  wide_t                          columns             [$];
-  bit       [ LDPC_BEAT_W-1:0]    beats               [$];
+  string                           case_dir;
+  int                              seed;
+  bit        [      LDPC_TE_W-1:0] table_copy                  [TableSize];
+  int                              table_lines;
+  codeword_t                       codewords                   [        $];
+  wide_t                           columns                     [        $];
+  bit        [    LDPC_BEAT_W-1:0] beats                       [        $];
 
   // settings
-  int                             grant_percent = 70;
-  int                             load_gap_percent = 20;
-  int                             read_gap_percent = 30;
-  int                             reread_percent = 10;
-  int                             done_with_read_percent = 30;
-  int                             hold_percent = 25;
-  longint                         watchdog_clocks = 0;
+  int                              grant_percent = 70;
+  int                              load_gap_percent = 20;
+  int                              read_gap_percent = 30;
+  int                              reread_percent = 10;
+  int                              done_with_read_percent = 30;
+  int                              hold_percent = 25;
+  longint                          watchdog_clocks = 0;
 
   // random streams
   localparam bit [1:0] GrantStream = 0;
@@ -86,7 +86,7 @@ module rb_ldpc_core_tb;
 
   // state shared by the reader and the monitors
   int                             reading = -1;
-  logic     [  LDPC_RES_W-1:0]    held_status;
+  logic        [  LDPC_RES_W-1:0] held_status;
   int                             read_base = 0;
   bit                             data_pending = 0;
   int                             data_index = 0;
@@ -98,7 +98,7 @@ module rb_ldpc_core_tb;
   bit                             free_before = 0;
   bit                             start_before = 0;
   bit                             request_waiting = 0;
-  bit       [LDPC_TADDR_W-1:0]    waiting_address;
+  bit          [LDPC_TADDR_W-1:0] waiting_address;
 
   rb_ldpc_core #(
       .CORE_ID(0)
@@ -229,8 +229,10 @@ module rb_ldpc_core_tb;
       end
       "L": begin
         if (words.size() != 3 || !open || word.has_status) return 0;
-        if (!parse_range(words[1], longint'(word.columns), longint'(word.columns), number)) return 0;
-        if (number >= longint'(word.nb) || !parse_hex_digits(words[2], LDPC_COLUMN_W / 4, value)) return 0;
+        if (!parse_range(words[1], longint'(word.columns), longint'(word.columns), number))
+          return 0;
+        if (number >= longint'(word.nb) || !parse_hex_digits(words[2], LDPC_COLUMN_W / 4, value))
+          return 0;
         if ((value >> (LDPC_LLR_W * word.z)) != 0) return 0;
         columns.push_back(value);
         word.columns++;
@@ -263,7 +265,7 @@ module rb_ldpc_core_tb;
     bit open;
     open = 0;
     word = '{default: 0};
-    ok = read_case_file(path, lines);
+    ok   = read_case_file(path, lines);
     foreach (lines[n]) begin
       split_words(lines[n].text, words);
 
@@ -307,7 +309,8 @@ module rb_ldpc_core_tb;
     if (out_of_reset) begin
       if (tbl_req_o === 1'b1 && $isunknown(tbl_addr_o)) fail("tbl_addr_o unknown with tbl_req_o");
       if (request_waiting && (tbl_req_o !== 1'b1 || tbl_addr_o !== waiting_address)) begin
-        fail($sformatf("request for 0x%03h withdrawn or changed before its grant", waiting_address));
+        fail($sformatf("request for 0x%03h withdrawn or changed before its grant", waiting_address
+             ));
       end
       request_waiting = tbl_req_o === 1'b1 && !tbl_gnt_i;
       waiting_address = tbl_addr_o;
@@ -326,13 +329,19 @@ module rb_ldpc_core_tb;
   always @(posedge clk) begin
     if (out_of_reset) begin
       if ($isunknown({ld_free_o, tbl_req_o, res_valid_o, busy_o})) begin
-        fail($sformatf("control output unknown: ld_free %b tbl_req %b res_valid %b busy %b",
-                       ld_free_o, tbl_req_o, res_valid_o, busy_o));
+        fail($sformatf(
+             "control output unknown: ld_free %b tbl_req %b res_valid %b busy %b",
+             ld_free_o,
+             tbl_req_o,
+             res_valid_o,
+             busy_o
+             ));
       end
       if (res_valid_o === 1'b1 && $isunknown(res_status_o)) fail("res_status_o unknown");
 
       // ld_free_o falls only in the clock after ld_start_i
-      if (free_before && ld_free_o === 1'b0 && !start_before) fail("ld_free_o fell without ld_start_i");
+      if (free_before && ld_free_o === 1'b0 && !start_before)
+        fail("ld_free_o fell without ld_start_i");
 
       // busy_o while the core holds a codeword
       if (starts > dones && busy_o !== 1'b1) begin
@@ -342,15 +351,25 @@ module rb_ldpc_core_tb;
 
       // the result being read stays in place until res_done_i
       if (reading >= 0 && (res_valid_o !== 1'b1 || res_status_o !== held_status)) begin
-        fail($sformatf("codeword %0d: res_valid %b status 0x%05h changed from 0x%05h before res_done",
-                       reading, res_valid_o, res_status_o, held_status));
+        fail($sformatf(
+             "codeword %0d: res_valid %b status 0x%05h changed from 0x%05h before res_done",
+             reading,
+             res_valid_o,
+             res_status_o,
+             held_status
+             ));
       end
 
       // data of the read in the previous clock
       if (data_pending) begin
         if (res_data_o !== beats[data_index]) begin
-          fail($sformatf("codeword %0d beat %0d: res_data 0x%032h, expected 0x%032h",
-                         data_codeword, data_index - data_base, res_data_o, beats[data_index]));
+          fail($sformatf(
+               "codeword %0d beat %0d: res_data 0x%032h, expected 0x%032h",
+               data_codeword,
+               data_index - data_base,
+               res_data_o,
+               beats[data_index]
+               ));
         end
         beats_checked++;
       end
@@ -377,7 +396,9 @@ module rb_ldpc_core_tb;
       do @(posedge clk); while (ld_free_o !== 1'b1);
       ld_params_i <= word.params;
       for (int column = 0; column < word.nb; column++) begin
-        while (chance(LoadStream, load_gap_percent)) begin
+        while (chance(
+            LoadStream, load_gap_percent
+        )) begin
           ld_we_i   <= 1'b0;
           ld_col_i  <= LDPC_COL_W'(draw(LoadStream, LDPC_NB_MAX));
           ld_data_i <= noise_column();
@@ -411,18 +432,20 @@ module rb_ldpc_core_tb;
       if (chance(ReadStream, hold_percent)) repeat (draw(ReadStream, HoldClocks)) @(posedge clk);
       do @(posedge clk); while (res_valid_o !== 1'b1);
       if (res_status_o !== word.status) begin
-        fail($sformatf("codeword %0d: res_status 0x%05h, expected 0x%05h", n, res_status_o,
-                       word.status));
+        fail($sformatf(
+             "codeword %0d: res_status 0x%05h, expected 0x%05h", n, res_status_o, word.status));
       end
-      reading     = n;
-      held_status = res_status_o;
-      read_base   = word.first_beat;
+      reading        = n;
+      held_status    = res_status_o;
+      read_base      = word.first_beat;
 
       // Read the beats in order, now and then a random one again. Pop the codeword with its last
       // read at random, which is as legal as a pop after the data.
       done_with_read = word.beats > 0 && chance(ReadStream, done_with_read_percent);
       for (int beat = 0; beat < word.beats; beat++) begin
-        while (chance(ReadStream, read_gap_percent)) begin
+        while (chance(
+            ReadStream, read_gap_percent
+        )) begin
           res_rd_i <= 1'b0;
           @(posedge clk);
         end
@@ -504,7 +527,9 @@ module rb_ldpc_core_tb;
       fail("grants below 50% or gaps above 90%");
       finish_run();
     end
-    foreach (streams[n]) streams[n] = $unsigned(seed) * 32'd2654435761 + $unsigned(n) * 32'd40503 + 32'd1;
+    foreach (streams[n]) begin
+      streams[n] = $unsigned(seed) * 32'd2654435761 + $unsigned(n) * 32'd40503 + 32'd1;
+    end
 
     // Leave entries without a T line as noise, as the table RAM is after reset.
     foreach (table_copy[a]) begin
@@ -524,9 +549,10 @@ module rb_ldpc_core_tb;
             (LDPC_ENTRIES + 32 * longint'(codewords[n].mb)) + 4 * codewords[n].nb + longint'(HoldClocks);
       end
     end
-    $display("core_tb: case %s, seed %0d, grants %0d%%, load gaps %0d%%, read gaps %0d%%, holds %0d%%, watchdog %0d clocks",
-             case_dir, seed, grant_percent, load_gap_percent, read_gap_percent, hold_percent,
-             watchdog_clocks);
+    $display(
+        "core_tb: case %s, seed %0d, grants %0d%%, load gaps %0d%%, read gaps %0d%%, holds %0d%%, watchdog %0d clocks",
+        case_dir, seed, grant_percent, load_gap_percent, read_gap_percent, hold_percent,
+        watchdog_clocks);
 
     // Release reset between clock edges, then load and read from the first clock.
     repeat (ResetClocks) @(posedge clk);
@@ -542,8 +568,12 @@ module rb_ldpc_core_tb;
     // The core must end empty.
     repeat (4) @(posedge clk);
     if (res_valid_o !== 1'b0 || busy_o !== 1'b0 || ld_free_o !== 1'b1) begin
-      fail($sformatf("core not empty at the end: res_valid %b busy %b ld_free %b", res_valid_o,
-                     busy_o, ld_free_o));
+      fail($sformatf(
+           "core not empty at the end: res_valid %b busy %b ld_free %b",
+           res_valid_o,
+           busy_o,
+           ld_free_o
+           ));
     end
     finish_run();
   end

@@ -44,14 +44,14 @@ module rb_ldpc_tb;
 
   // register reads in traffic
   localparam bit [31:0] TableFields = 32'h0001_3F1F;
-  int unsigned    read_state;
-  bit             reads_stop = 0;
-  bit             reads_running = 0;
-  int             reads_done = 0;
-  bit             first_clear_done = 1;
-  int             tb_errors = 0;
-  bit             finished = 0;
-  int             reset_edges = 0;
+  int unsigned read_state;
+  bit          reads_stop = 0;
+  bit          reads_running = 0;
+  int          reads_done = 0;
+  bit          first_clear_done = 1;
+  int          tb_errors = 0;
+  bit          finished = 0;
+  int          reset_edges = 0;
 
   rb_ldpc #(
       .CORES      (2),
@@ -183,21 +183,35 @@ module rb_ldpc_tb;
   always @(posedge clk) begin
     if (rst_n === 1'b0) begin
       if (reset_edges > 0 && {s_axis_tready, m_axis_tvalid, pready, irq} !== 4'b0000) begin
-        fail($sformatf("in reset: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
-                       s_axis_tready, m_axis_tvalid, pready, irq));
+        fail($sformatf(
+             "in reset: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
+             s_axis_tready,
+             m_axis_tvalid,
+             pready,
+             irq
+             ));
       end
       reset_edges++;
     end else if (reset_edges > 0 && $isunknown({s_axis_tready, m_axis_tvalid, pready, irq})) begin
-      fail($sformatf("control output unknown: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
-                     s_axis_tready, m_axis_tvalid, pready, irq));
+      fail($sformatf(
+           "control output unknown: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
+           s_axis_tready,
+           m_axis_tvalid,
+           pready,
+           irq
+           ));
     end
   end
 
   // Stop a hung run or one past the error limit, and report progress.
   always @(posedge clk) begin
     if (watchdog_clocks > 0 && cycle >= watchdog_clocks) begin
-      fail($sformatf("watchdog expired: %0d beats sent, %0d of %0d beats checked", u_src.beats_sent,
-                     u_sink.beats_checked, u_sink.expected_data.size()));
+      fail($sformatf(
+           "watchdog expired: %0d beats sent, %0d of %0d beats checked",
+           u_src.beats_sent,
+           u_sink.beats_checked,
+           u_sink.expected_data.size()
+           ));
       finish_run();
     end
     if (total_errors() >= MaxErrors) begin
@@ -335,8 +349,9 @@ module rb_ldpc_tb;
       watchdog_clocks = 200000 + out_hold + 2000 * longint'(u_src.beat_data.size());
     end
     watchdog_clocks = watchdog_clocks * (100 + longint'(reset_at)) / 100;
-    $display("tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, reset at %0d%%, watchdog %0d clocks",
-             case_dir, seed, out_busy, in_idle, out_hold, reset_at, watchdog_clocks);
+    $display(
+        "tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, reset at %0d%%, watchdog %0d clocks",
+        case_dir, seed, out_busy, in_idle, out_hold, reset_at, watchdog_clocks);
 
     release_and_set_up();
 
@@ -367,7 +382,7 @@ module rb_ldpc_tb;
 
     // Play the input while the sink checks the output.
     u_sink.hold_from = u_sink.clock;
-    u_sink.enabled = 1;
+    u_sink.enabled   = 1;
     first_clear_done = 0;
     fork
       clear_with_first_header();
