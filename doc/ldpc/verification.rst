@@ -89,7 +89,10 @@ cores and an order queue of 8, and one model for each port.
 A run goes as follows. The testbench reads ``tb.txt``, ``in.txt`` and ``out.txt`` and stops with a
 failure if a file is missing or holds a line it cannot parse. It holds ``rst_n`` low for 20
 clocks, releases it between clock edges and starts ``apb.txt`` in the first clock after the
-release. When ``apb.txt`` is done it starts the input and the output backpressure together.
+release. When ``apb.txt`` is done it starts the input and the output backpressure together, and
+times a ``STAT_CLEAR`` write to complete in the clock in which the first header beat is taken
+(from the clocks that a first ``STAT_CLEAR`` write took). The clear goes first, so ``final.txt``
+still finds every header counted.
 While packets flow, the APB master reads a register or a table entry every 1 to 100 clocks:
 ``ID`` (compared with its value), ``STATUS`` and ``PROF_BUSY`` (no ``pslverr``), and table entries
 that ``apb.txt`` wrote (compared in their fields). Table reads are always allowed and take a core's
@@ -212,12 +215,14 @@ every run. The testbench seed (``SEED``, default 1) sets the grants, gaps, reads
      - one noisy packet of each reference code
    * - ``ldpc_mixed``
      - pool
-     - 20 packets of seven profiles in shuffled order across both cores, with a short, a long, a
-       header-only, a disabled-profile and a table-error packet, refused register writes and an
-       unmapped access, 30% output backpressure and 10% input gaps
+     - 24 packets of seven profiles in shuffled order across both cores, with a short, a long, a
+       header-only, a disabled-profile and a table-error packet and short noiseless packets,
+       refused register writes and an unmapped access, 50% output backpressure and 60% input
+       gaps, so that one core's packets follow each other
    * - ``ldpc_z_odd``
      - pool
-     - Z = 13, 27, 36 and 45, so that block columns start inside a beat
+     - Z = 8, 12, 13, 27, 36 and 45, so that block columns start inside a beat and, for Z = 8 and
+       12, the last beat completes two columns, with 5% input gaps
    * - ``ldpc_both_busy``
      - pool
      - ten reference packets at 10 iterations with 90% output backpressure, so that both cores
@@ -253,6 +258,8 @@ given here as their designers state them.
      - ``res_valid_o`` and ``res_status_o`` hold until ``res_done_i``
    * - ``a_busy``
      - ``busy_o`` is high while ``res_valid_o`` is high or ``ld_free_o`` is low
+   * - ``a_buffers``
+     - while the core holds a codeword, the loading posterior memory is never the decoding one
    * - ``a_slot_write``, ``a_slot_count``
      - no write into an output slot that holds a result not yet popped, and the slot count
        equals the slots held
@@ -283,11 +290,11 @@ given here as their designers state them.
      - ``tvalid`` held until ``tready`` (``a_held``), ``tdata`` and ``tlast`` stable while
        waiting (``a_stable``), ``s_axis_tready`` and ``m_axis_tvalid`` low in reset
        (``a_reset``), no unknown handshake or data (``a_known``); cover ``c_stall``
-   * - ``rb_apb_chk`` (the demodulator's, with the port reset)
-     - ``a_access``, ``a_hold``, ``a_known_ready``, ``a_known_response``, ``a_reset``,
-       ``a_release`` (``pready`` low in the two clocks after ``rst_n`` rises), ``a_irq_reset``,
-       ``a_irq_known``. ``a_sweep`` is vacuous here, because its single clock lies inside the
-       synchronizer's reset. Covers ``c_error`` and ``c_wait``.
+   * - ``rb_ldpc_apb_chk``
+     - ``a_access``, ``a_hold``, completion within four clocks of the setup phase (``a_wait``),
+       ``a_known_ready``, ``a_known_response``, ``pready`` and ``irq`` low in the synchronized
+       reset after its first clock edge (``a_reset``), ``a_irq_known``; covers ``c_error`` and
+       ``c_wait``
    * - ``rb_fifo_chk`` (the demodulator's) on the order queue and the output buffer
      - ``a_no_overflow``, ``a_no_underflow``, ``a_bound``, ``a_flags``, ``a_count``; covers
        ``c_full`` and ``c_full_push_pop``, the second unreachable in the pool because nothing
@@ -317,12 +324,11 @@ given here as their designers state them.
        departure event per packet (``a_status_marked``), ``tlast`` on the ⌈k/128⌉-th
        information beat (``a_info_last``), a core's status beat only while its ``res_valid`` is
        high (``a_head_finished``), no pop of an empty order queue (``a_pop``), no push into a
-       full output buffer (``a_buffer``), and per core: ``res_rd`` and ``res_done`` only with
-       ``res_valid`` (``a_read_valid``), ``res_done`` never two clocks in a row
-       (``a_done_once``); covers ``c_same_core``, ``c_full``
+       full output buffer (``a_buffer``), and per core ``res_rd`` and ``res_done`` only with
+       ``res_valid`` (``a_read_valid``); covers ``c_same_core`` (a core's packet leaving in the
+       clock after that core's previous ``res_done``) and ``c_full``
    * - ``rb_ldpc_reg_chk``
-     - every access completes within four clocks of its setup phase (``a_wait``), one table
-       access at a time (``a_one_access``, ``a_done_pending``), ``pready`` only with ``psel``
+     - one table access at a time (``a_one_access``, ``a_done_pending``), ``pready`` only with ``psel``
        and for one clock (``a_ready_selected``, ``a_ready_once``), an interrupt event sets its
        bit whatever the W1C write in the same clock (``a_event_sets``), ``irq`` equal to
        ``|(IRQ_STATUS & IRQ_ENABLE)`` (``a_irq``), ``STAT_PKT_IN`` after ``STAT_CLEAR`` holding
@@ -360,6 +366,10 @@ generator makes the test fail.
 Known issues
 ------------
 
+``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
+nor the output buffer is pushed while full. It is listed in ``COVER_KNOWN`` for the demodulator
+already.
+
 These tests of the plan are not built yet:
 
 - The throughput run at 512 Mbit/s with the reference rate-1/2 and rate-3/4 codes, iteration
@@ -370,4 +380,5 @@ These tests of the plan are not built yet:
   pool first, so the first beat comes after ``apb.txt``.
 - The output held for 100 µs, then released. ``ldpc_both_busy`` holds the output in 90% of
   clocks at random instead.
-- The frame error rate against the floating-point decoder.
+- The frame error rate of the design. The model compares its own bit-true and floating-point
+  decoders with ``make ldpc-model-fer``.

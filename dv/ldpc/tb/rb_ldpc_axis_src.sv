@@ -12,17 +12,17 @@ module rb_ldpc_axis_src
 );
 
   // in.txt, one entry per beat
-  bit          beat_last   [$];
-  bit  [127:0] beat_data   [$];
+  bit                  beat_last        [$];
+  bit          [127:0] beat_data        [$];
 
-  int unsigned random_state = 1;
-  int          idle_percent = 0;
-  int          errors = 0;
-  int          beats_sent = 0;
-  int          packets_sent = 0;
-  bit          playing = 0;
-  bit          stop_request = 0;
-  longint      clock = 0;
+  int unsigned         random_state = 1;
+  int                  idle_percent = 0;
+  int                  errors = 0;
+  int                  beats_sent = 0;
+  int                  packets_sent = 0;
+  bit                  playing = 0;
+  bit                  stop_request = 0;
+  longint              clock = 0;
 
   initial begin
     tvalid = 1'b0;
@@ -47,8 +47,11 @@ module rb_ldpc_axis_src
       longint last;
       bit [127:0] data;
       split_words(lines[n].text, words);
-      if (words.size() != 2 || !parse_range(words[0], 0, 1, last) ||
-          !parse_beat(words[1], data)) begin
+      if (words.size() != 2 || !parse_range(
+              words[0], 0, 1, last
+          ) || !parse_beat(
+              words[1], data
+          )) begin
         fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
         ok = 0;
         break;
@@ -64,7 +67,7 @@ module rb_ldpc_axis_src
   endtask
 
   // Offer every beat in turn and hold it until taken, until stop_request. Within a packet a beat
-  // may wait one clock at most.
+  // may wait one clock at most. The first beat is offered at once.
   task automatic play();
     bit header;
     header = 1;
@@ -75,7 +78,7 @@ module rb_ldpc_axis_src
     for (int n = 0; n < beat_data.size() && !stop_request; n++) begin
       int stalls;
       random_state = rb_tb_pkg::next_random(random_state);
-      if (int'(random_state % 100) < idle_percent) begin
+      if (n > 0 && int'(random_state % 100) < idle_percent) begin
         tvalid <= 1'b0;
         @(posedge clk);
       end

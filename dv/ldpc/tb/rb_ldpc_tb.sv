@@ -44,13 +44,14 @@ module rb_ldpc_tb;
 
   // register reads in traffic
   localparam bit [31:0] TableFields = 32'h0001_3F1F;
-  int unsigned    read_state;
-  bit             reads_stop = 0;
-  bit             reads_running = 0;
-  int             reads_done = 0;
-  int             tb_errors = 0;
-  bit             finished = 0;
-  int             reset_edges = 0;
+  int unsigned read_state;
+  bit          reads_stop = 0;
+  bit          reads_running = 0;
+  int          reads_done = 0;
+  bit          first_clear_done = 1;
+  int          tb_errors = 0;
+  bit          finished = 0;
+  int          reset_edges = 0;
 
   rb_ldpc #(
       .CORES      (2),
@@ -182,21 +183,35 @@ module rb_ldpc_tb;
   always @(posedge clk) begin
     if (rst_n === 1'b0) begin
       if (reset_edges > 0 && {s_axis_tready, m_axis_tvalid, pready, irq} !== 4'b0000) begin
-        fail($sformatf("in reset: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
-                       s_axis_tready, m_axis_tvalid, pready, irq));
+        fail($sformatf(
+             "in reset: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
+             s_axis_tready,
+             m_axis_tvalid,
+             pready,
+             irq
+             ));
       end
       reset_edges++;
     end else if (reset_edges > 0 && $isunknown({s_axis_tready, m_axis_tvalid, pready, irq})) begin
-      fail($sformatf("control output unknown: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
-                     s_axis_tready, m_axis_tvalid, pready, irq));
+      fail($sformatf(
+           "control output unknown: s_axis_tready %b m_axis_tvalid %b pready %b irq %b",
+           s_axis_tready,
+           m_axis_tvalid,
+           pready,
+           irq
+           ));
     end
   end
 
   // Stop a hung run or one past the error limit, and report progress.
   always @(posedge clk) begin
     if (watchdog_clocks > 0 && cycle >= watchdog_clocks) begin
-      fail($sformatf("watchdog expired: %0d beats sent, %0d of %0d beats checked", u_src.beats_sent,
-                     u_sink.beats_checked, u_sink.expected_data.size()));
+      fail($sformatf(
+           "watchdog expired: %0d beats sent, %0d of %0d beats checked",
+           u_src.beats_sent,
+           u_sink.beats_checked,
+           u_sink.expected_data.size()
+           ));
       finish_run();
     end
     if (total_errors() >= MaxErrors) begin
@@ -220,6 +235,7 @@ module rb_ldpc_tb;
     bit [13:0] entries[$];
     reads_running = 1;
     foreach (u_apb.table_written[address]) entries.push_back(address);
+    while (!first_clear_done && !reads_stop) @(posedge clk);
     while (!reads_stop) begin
       int pick;
       repeat (1 + roll(100)) @(posedge clk);
@@ -258,6 +274,38 @@ module rb_ldpc_tb;
       fail($sformatf("irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h", irq, causes, enables));
     end
     $display("tb: IRQ_STATUS 0x%08h, IRQ_ENABLE 0x%08h, irq %b", causes, enables, irq);
+  endtask
+
+  // Write STAT_CLEAR so that it completes in the clock in which the first header beat is taken,
+  // where the clear goes first and STAT_PKT_IN counts the header. A first write measures the
+  // write's clocks. If tready holds the header, the clear comes earlier, which changes no count.
+  task automatic clear_with_first_header();
+    int clocks;
+    u_apb.write(LDPC_REG_STAT_CLEAR, 32'h1, 1'b0);
+    clocks = u_apb.last_wait;
+    repeat (2) @(posedge clk);
+    fork
+      begin
+        u_apb.write(LDPC_REG_STAT_CLEAR, 32'h1, 1'b0);
+        first_clear_done = 1;
+      end
+      begin
+        repeat (clocks) @(posedge clk);
+        u_src.play();
+      end
+    join
+  endtask
+
+  // Release reset between clock edges and start the register setup in the first clock.
+  task automatic release_and_set_up();
+    bit ok;
+    repeat (ResetClocks) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("tb: reset released at clock %0d", cycle);
+    u_apb.run_file({case_dir, "/apb.txt"}, ok);
+    if (!ok) fail("apb.txt failed");
+    $display("tb: register setup done at clock %0d", cycle);
   endtask
 
   // Main sequence
@@ -301,17 +349,11 @@ module rb_ldpc_tb;
       watchdog_clocks = 200000 + out_hold + 2000 * longint'(u_src.beat_data.size());
     end
     watchdog_clocks = watchdog_clocks * (100 + longint'(reset_at)) / 100;
-    $display("tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, reset at %0d%%, watchdog %0d clocks",
-             case_dir, seed, out_busy, in_idle, out_hold, reset_at, watchdog_clocks);
+    $display(
+        "tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, reset at %0d%%, watchdog %0d clocks",
+        case_dir, seed, out_busy, in_idle, out_hold, reset_at, watchdog_clocks);
 
-    // Release reset between clock edges and start the register setup in the first clock.
-    repeat (ResetClocks) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    $display("tb: reset released at clock %0d", cycle);
-    u_apb.run_file({case_dir, "/apb.txt"}, ok);
-    if (!ok) fail("apb.txt failed");
-    $display("tb: register setup done at clock %0d", cycle);
+    release_and_set_up();
 
     // With +reset_at, play part of the input, reset the pool in traffic and start again. The
     // output seen before the reset must be a prefix of the expected output.
@@ -335,20 +377,15 @@ module rb_ldpc_tb;
       u_src.stop_request = 0;
       u_sink.restart();
       u_apb.after_reset = 1;
-      repeat (ResetClocks) @(posedge clk);
-      @(negedge clk);
-      rst_n = 1'b1;
-      $display("tb: reset released at clock %0d", cycle);
-      u_apb.run_file({case_dir, "/apb.txt"}, ok);
-      if (!ok) fail("apb.txt failed after the reset in traffic");
-      $display("tb: register setup done again at clock %0d", cycle);
+      release_and_set_up();
     end
 
     // Play the input while the sink checks the output.
     u_sink.hold_from = u_sink.clock;
-    u_sink.enabled = 1;
+    u_sink.enabled   = 1;
+    first_clear_done = 0;
     fork
-      u_src.play();
+      clear_with_first_header();
       read_in_traffic();
       begin
         while (!u_sink.done()) @(posedge clk);
