@@ -24,7 +24,12 @@ module rb_ldpc_axis_src
   bit                  stop_request = 0;
   longint              clock = 0;
 
+  // With +schedule_ps, header p is not offered before p times that period from the start of play.
+  longint              schedule_ps = 0;
+  longint              play_start = 0;
+
   initial begin
+    void'($value$plusargs("schedule_ps=%d", schedule_ps));
     tvalid = 1'b0;
     tdata  = '0;
     tlast  = 1'b0;
@@ -75,10 +80,18 @@ module rb_ldpc_axis_src
     beats_sent = 0;
     packets_sent = 0;
     while (rst_n !== 1'b1) @(posedge clk);
+    play_start = clock;
+    if (schedule_ps > 0) begin
+      $display("source: schedule from clock %0d, a header every %0d ps", play_start, schedule_ps);
+    end
     for (int n = 0; n < beat_data.size() && !stop_request; n++) begin
       int stalls;
       random_state = rb_tb_pkg::next_random(random_state);
       if (n > 0 && int'(random_state % 100) < idle_percent) begin
+        tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      while (header && (clock - play_start) * 2 * HalfPeriodPs < packets_sent * schedule_ps) begin
         tvalid <= 1'b0;
         @(posedge clk);
       end
