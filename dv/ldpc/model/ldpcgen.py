@@ -138,6 +138,8 @@ def make_llrs(profile, spec, rng, sources):
     if kind == "random":
         amplitude = spec.get("amplitude", 40)
         return rng.integers(-amplitude, amplitude + 1, code.n)
+    if kind == "given":
+        return np.asarray(spec["values"], dtype=np.int64)
     if code.table_error:
         return rng.integers(-40, 41, code.n)
     if profile.number not in sources:
