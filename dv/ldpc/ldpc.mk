@@ -143,3 +143,4 @@ ldpc-test: $(LDPC_TEST_NAMES:%=$(RESULTS)/%.result)
 	  result=$$(cat $(RESULTS)/$$test.result); echo "$$result $$test"; \
 	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
 	done; echo "$$failed of $(words $(LDPC_TEST_NAMES)) LDPC tests failed"; [ $$failed -eq 0 ]
+-include dv/ldpc/perf.mk
