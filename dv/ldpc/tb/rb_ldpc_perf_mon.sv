@@ -15,14 +15,14 @@ module rb_ldpc_perf_mon (
     input logic [  1:0] core_res_done
 );
 
-  bit             enabled = 0;
-  bit             dump_data = 0;
-  longint         clock = 0;
-  bit             in_header = 1;
-  bit             out_first = 1;
-  bit             out_started = 0;
-  logic   [  1:0] busy_q = '0;
-  logic   [  1:0] valid_q = '0;
+  bit           enabled = 0;
+  bit           dump_data = 0;
+  longint       clock = 0;
+  bit           in_header = 1;
+  bit           out_first = 1;
+  bit           out_started = 0;
+  logic   [1:0] busy_q = '0;
+  logic   [1:0] valid_q = '0;
 
   initial begin
     enabled   = $test$plusargs("perf");
@@ -52,7 +52,8 @@ module rb_ldpc_perf_mon (
       end
 
       for (int c = 0; c < 2; c++) begin
-        if (core_busy[c] !== busy_q[c]) $display("perf: core %0d busy %b %0d", c, core_busy[c], clock);
+        if (core_busy[c] !== busy_q[c])
+          $display("perf: core %0d busy %b %0d", c, core_busy[c], clock);
         if (core_ld_start[c] === 1'b1) $display("perf: core %0d ld_start %0d", c, clock);
         if (core_res_valid[c] === 1'b1 && valid_q[c] !== 1'b1) begin
           $display("perf: core %0d res_valid %0d", c, clock);
