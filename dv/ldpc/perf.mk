@@ -2,6 +2,7 @@
 # run them with -j 4.
 
 LDPC_PERF_BUILD := $(BUILD)/ldpc-perf
+LDPC_PERF_TB_LIST := dv/ldpc/tb/rb_ldpc_perf_tb.f
 LDPC_PERF_BIN := $(LDPC_PERF_BUILD)/tb/rb_ldpc_tb
 LDPC_PERF_CASES := $(LDPC_PERF_BUILD)/cases
 LDPC_PERF_LOGS := $(LDPC_PERF_BUILD)/logs
@@ -32,14 +33,23 @@ ldpc_perf_offset = $(LDPC_PERF_OFFSET_$(firstword $(subst -, ,$(1))))
 ldpc_perf_code = $(firstword $(subst -, ,$(1)))
 LDPC_PERF_FER_CASES := $(foreach c,$(LDPC_PERF_CODES),$(foreach e,$(LDPC_PERF_GRID_$(c)),$(c)-fer-$(e)))
 
-.PHONY: ldpc-perf-load ldpc-perf-sat ldpc-perf-fer
+.PHONY: ldpc-perf-load ldpc-perf-sat ldpc-perf-fer ldpc-perf-lint
+
+lint: ldpc-perf-lint
+
+ldpc-perf-lint:
+	@echo "lint: LDPC pool testbench with the performance monitor in Verilator"
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps $(LDPC_LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+	  $(LDPC_TB_LINT_WAIVERS) --top-module rb_ldpc_tb -f $(LDPC_PERF_TB_LIST)
+	@echo "lint: LDPC pool testbench with the performance monitor in slang"
+	$(SLANG) --top rb_ldpc_tb -Wextra -Werror --timescale 1ps/1ps -f $(SLANG_WAIVERS) \
+	  -f $(TB_SLANG_WAIVERS) -f $(LDPC_PERF_TB_LIST)
 
 # pool testbench with the performance monitor, without coverage
 $(LDPC_PERF_BIN): $(LDPC_PERF_SOURCES)
 	@echo "build rb_ldpc_tb with the performance monitor"
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_ldpc_tb -f $(LDPC_TB_LIST) \
-	  dv/ldpc/tb/rb_ldpc_perf_mon.sv dv/ldpc/tb/rb_ldpc_perf_bind.sv --Mdir $(@D) -o rb_ldpc_tb \
+	$(VERILATOR) $(VL_BUILD_FLAGS) --top-module rb_ldpc_tb -f $(LDPC_PERF_TB_LIST) --Mdir $(@D) -o rb_ldpc_tb \
 	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
 
 # cases
@@ -83,12 +93,16 @@ $(LDPC_PERF_LOGS)/%-iter.log: $(LDPC_PERF_BIN) $(LDPC_PERF_CASES)/%-iter/perf.js
 $(LDPC_PERF_LOGS)/%-fer.log: $(LDPC_PERF_BIN) $(LDPC_PERF_CASES)/%/perf.json
 	$(call ldpc_perf_run,$*,+perf_data)
 
-# throughput and latency at 512 Mbit/s
-ldpc-perf-load: $(LDPC_PERF_CODES:%=$(LDPC_PERF_LOGS)/%-load.log)
-	$(LDPC_PERF) load $(foreach c,$(LDPC_PERF_CODES),$(LDPC_PERF_CASES)/$(c)-load $(LDPC_PERF_LOGS)/$(c)-load.log)
+# throughput and latency at 512 Mbit/s, with clocks per iteration from lone codewords at limits
+# 10 and 5
+LDPC_PERF_ITER_LOGS := $(LDPC_PERF_CODES:%=$(LDPC_PERF_LOGS)/%-iter.log)
 
-# rate at saturation, and clocks per iteration from lone codewords at limits 10 and 5
-ldpc-perf-sat: $(LDPC_PERF_CODES:%=$(LDPC_PERF_LOGS)/%-sat.log) $(LDPC_PERF_CODES:%=$(LDPC_PERF_LOGS)/%-iter.log)
+ldpc-perf-load: $(LDPC_PERF_CODES:%=$(LDPC_PERF_LOGS)/%-load.log) $(LDPC_PERF_ITER_LOGS)
+	$(LDPC_PERF) load $(foreach c,$(LDPC_PERF_CODES),$(LDPC_PERF_CASES)/$(c)-load $(LDPC_PERF_LOGS)/$(c)-load.log)
+	$(LDPC_PERF) iter $(foreach c,$(LDPC_PERF_CODES),$(LDPC_PERF_CASES)/$(c)-iter $(LDPC_PERF_LOGS)/$(c)-iter.log)
+
+# rate at saturation
+ldpc-perf-sat: $(LDPC_PERF_CODES:%=$(LDPC_PERF_LOGS)/%-sat.log) $(LDPC_PERF_ITER_LOGS)
 	$(LDPC_PERF) iter $(foreach c,$(LDPC_PERF_CODES),$(LDPC_PERF_CASES)/$(c)-iter $(LDPC_PERF_LOGS)/$(c)-iter.log)
 	$(LDPC_PERF) sat $(foreach c,$(LDPC_PERF_CODES),$(LDPC_PERF_CASES)/$(c)-load $(LDPC_PERF_LOGS)/$(c)-sat.log)
 
@@ -99,22 +113,31 @@ ldpc-perf-fer: $(LDPC_PERF_FER_CASES:%=$(LDPC_PERF_LOGS)/%-fer.log)
 	    && echo $(LDPC_PERF_CASES)/$(c) $(LDPC_PERF_LOGS)/$(c)-fer.log)) || failed=1; \
 	done; [ $$failed = 0 ]
 
-# One codeword repeated alone and at full load, decoded by both cores to the model's bits
+# One codeword repeated alone and at full load, decoded by both cores to the model's bits, in
+# Verilator and in the simulator. Each test runs the case twice, then checks both logs.
 LDPC_PERF_CORES_CASE := $(LDPC_PERF_CASES)/ldpc_perf_cores
-TEST_NAMES += ldpc_perf_cores.ldpc-perf
+TEST_NAMES += ldpc_perf_cores.ldpc-perf ldpc_perf_cores.ldpc-perf-sim
 
 $(LDPC_PERF_CORES_CASE)/perf.json: $(LDPC_PERF_MODEL)
 	@mkdir -p $(LDPC_PERF_CASES)
 	@$(LDPC_PERF) cores-case --out $(@D) --code r12_n2048 --packets 16 --ebn0 2.0 \
 	  > $(@D).log 2>&1 || { tail -n 5 $(@D).log; exit 1; }
 
+# $(1) test, $(2) testbench command
+ldpc_perf_cores_run = sh -c '$(2) +case=$(LDPC_PERF_CORES_CASE) +seed=$(SEED) +perf \
+	  +schedule_ps=$(LDPC_PERF_LONE_PS) > $(RESULTS)/$(1).alone.log 2>&1; \
+	  $(2) +case=$(LDPC_PERF_CORES_CASE) +seed=$(SEED) +perf > $(RESULTS)/$(1).load.log 2>&1; \
+	  $(LDPC_PERF) cores $(LDPC_PERF_CORES_CASE) $(RESULTS)/$(1).alone.log \
+	  $(LDPC_PERF_CORES_CASE) $(RESULTS)/$(1).load.log'
+
 $(RESULTS)/ldpc_perf_cores.ldpc-perf.result: $(LDPC_PERF_CORES_CASE)/perf.json $(LDPC_PERF_BIN) FORCE
-	$(call run_test,ldpc_perf_cores.ldpc-perf,sh -c '$(LDPC_PERF_BIN) +case=$(LDPC_PERF_CORES_CASE) \
-	  +seed=$(SEED) +perf +schedule_ps=$(LDPC_PERF_LONE_PS) $(VL_RUN_FLAGS) > $(LDPC_PERF_BUILD)/cores-alone.log 2>&1; \
-	  $(LDPC_PERF_BIN) +case=$(LDPC_PERF_CORES_CASE) +seed=$(SEED) +perf $(VL_RUN_FLAGS) \
-	  > $(LDPC_PERF_BUILD)/cores-load.log 2>&1; \
-	  $(LDPC_PERF) cores $(LDPC_PERF_CORES_CASE) $(LDPC_PERF_BUILD)/cores-alone.log \
-	  $(LDPC_PERF_CORES_CASE) $(LDPC_PERF_BUILD)/cores-load.log',ldpc_perf)
+	$(call run_test,ldpc_perf_cores.ldpc-perf,$(call ldpc_perf_cores_run,ldpc_perf_cores.ldpc-perf,$(LDPC_PERF_BIN) $(VL_RUN_FLAGS)),ldpc_perf)
+
+$(RESULTS)/ldpc_perf_cores.ldpc-perf-sim.result: $(LDPC_PERF_CORES_CASE)/perf.json FORCE
+	$(call run_test,ldpc_perf_cores.ldpc-perf-sim,$(call ldpc_perf_cores_run,ldpc_perf_cores.ldpc-perf-sim,$(call SIM_RUN,$(LDPC_PERF_TB_LIST),rb_ldpc_tb,$(SEED))),ldpc_perf)
 
 ldpc_perf_cores.ldpc-perf: $(RESULTS)/ldpc_perf_cores.ldpc-perf.result
+	@grep -qx PASS $<
+
+ldpc_perf_cores.ldpc-perf-sim: $(RESULTS)/ldpc_perf_cores.ldpc-perf-sim.result
 	@grep -qx PASS $<
