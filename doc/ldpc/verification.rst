@@ -358,10 +358,28 @@ Running
    * - ``make test``
      - every test of the repository, the LDPC tests included
 
-Each testbench is built once in Verilator for all of its cases, with the line and branch coverage
-of ``make coverage``. The simulator compiles the testbench with each run. A case is generated into
+You can run any of these alone, and ``SEED=N`` changes the testbench seed. Each testbench is built
+once in Verilator for all of its cases, with the line and branch coverage of ``make coverage``. The simulator compiles the testbench with each run. A case is generated into
 ``build/ldpc/cases/<case>/`` when its description or the model changes. A missing tool, file or
 generator makes the test fail.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - result
+   * - ``make -k ldpc-test`` with ``SEED`` 1, 2, 3 and 4
+     - 34 of 34 tests pass at each seed
+   * - ``make ldpc-lint``
+     - no warning in Verilator or slang
+   * - ``make ldpc-elab``
+     - passes
+
+With ``-j2`` one round of ``make -k ldpc-test`` takes about five minutes, most of it in the two
+Verilator builds.
 
 Known issues
 ------------
