@@ -388,15 +388,14 @@ Known issues
 nor the output buffer is pushed while full. It is listed in ``COVER_KNOWN`` for the demodulator
 already.
 
+The throughput run at 512 Mbit/s with the reference rate-1/2 and rate-3/4 codes, its latency
+check and the frame error rate of the design are run outside CI by ``make ldpc-perf-load``,
+``make ldpc-perf-sat`` and ``make ldpc-perf-fer``. No result of them is recorded yet.
+
 These tests of the plan are not built yet:
 
-- The throughput run at 512 Mbit/s with the reference rate-1/2 and rate-3/4 codes, iteration
-  limit 10 and early termination off, with 25% output backpressure over 2 ms, printing core
-  occupancy and clocks per iteration, and the latency check of that load.
 - The rewrite of one profile while its packets load and decode and other profiles run.
 - An input beat offered in the first clock after a reset. The register setup must enable the
   pool first, so the first beat comes after ``apb.txt``.
 - The output held for 100 µs, then released. ``ldpc_both_busy`` holds the output in 90% of
   clocks at random instead.
-- The frame error rate of the design. The model compares its own bit-true and floating-point
-  decoders with ``make ldpc-model-fer``.
