@@ -108,6 +108,7 @@ class Log:
         self.busy = {0: [], 1: []}
         self.ld_start = {0: [], 1: []}
         self.res_valid = {0: [], 1: []}
+        self.res_done = {0: [], 1: []}
         self.origin = None
         self.passed = False
         with open(path) as text:
@@ -135,14 +136,10 @@ class Log:
             self.status.append(int(words[4], 16))
         elif kind == "out_data":
             self.data.append(int(words[2], 16))
-        elif kind == "core":
-            core = int(words[2])
-            if words[3] == "busy":
-                self.busy[core].append((int(words[5]), int(words[4])))
-            elif words[3] == "ld_start":
-                self.ld_start[core].append(int(words[4]))
-            elif words[3] == "res_valid":
-                self.res_valid[core].append(int(words[4]))
+        elif kind == "core" and words[3] == "busy":
+            self.busy[int(words[2])].append((int(words[5]), int(words[4])))
+        elif kind == "core" and words[3] in ("ld_start", "res_valid", "res_done"):
+            getattr(self, words[3])[int(words[2])].append(int(words[4]))
         else:
             raise RunError("%s: unknown line perf: %s" % (self.path, " ".join(words[1:])))
 
