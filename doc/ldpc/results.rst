@@ -32,8 +32,8 @@ The runs are outside CI. Run each with ``-j 4``:
      - about a minute
 
 Each target fails when a target is missed or a log is missing, incomplete or fails its checks.
-The build folder is ``build/ldpc-perf``. ``SEED`` sets the testbench seed and the noise of the
-error-rate cases.
+``SEED`` sets the testbench seed and the noise of the error-rate cases, and each seed keeps its
+cases and logs in ``build/ldpc-perf/seed<SEED>``.
 
 Throughput and latency
 ----------------------

@@ -1,11 +1,12 @@
 # LDPC pool performance runs, outside CI but for the cores case. Each case is one simulation, so
-# run them with -j 4.
+# run them with -j 4. SEED sets the testbench seed and the noise of the error-rate cases, and each
+# seed keeps its cases and logs in a folder of its own.
 
 LDPC_PERF_BUILD := $(BUILD)/ldpc-perf
 LDPC_PERF_TB_LIST := dv/ldpc/tb/rb_ldpc_perf_tb.f
 LDPC_PERF_BIN := $(LDPC_PERF_BUILD)/tb/rb_ldpc_tb
-LDPC_PERF_CASES := $(LDPC_PERF_BUILD)/cases
-LDPC_PERF_LOGS := $(LDPC_PERF_BUILD)/logs
+LDPC_PERF_CASES := $(LDPC_PERF_BUILD)/seed$(SEED)/cases
+LDPC_PERF_LOGS := $(LDPC_PERF_BUILD)/seed$(SEED)/logs
 LDPC_PERF := $(PYTHON) dv/ldpc/model/perf.py
 LDPC_PERF_TIMEOUT ?= 3600
 LDPC_PERF_SOURCES := $(wildcard rtl/*.f rtl/*.v rtl/include/*.vh rtl/ldpc/*.v rtl/ldpc/*.vh rtl/ldpc/*.f rtl/common/*.v \
@@ -115,11 +116,11 @@ ldpc-perf-fer: $(LDPC_PERF_FER_CASES:%=$(LDPC_PERF_LOGS)/%-fer.log)
 
 # One codeword repeated alone and at full load, decoded by both cores to the model's bits, in
 # Verilator and in the simulator. Each test runs the case twice, then checks both logs.
-LDPC_PERF_CORES_CASE := $(LDPC_PERF_CASES)/ldpc_perf_cores
+LDPC_PERF_CORES_CASE := $(LDPC_PERF_BUILD)/cores/ldpc_perf_cores
 TEST_NAMES += ldpc_perf_cores.ldpc-perf ldpc_perf_cores.ldpc-perf-sim
 
 $(LDPC_PERF_CORES_CASE)/perf.json: $(LDPC_PERF_MODEL)
-	@mkdir -p $(LDPC_PERF_CASES)
+	@mkdir -p $(dir $(@D))
 	@$(LDPC_PERF) cores-case --out $(@D) --code r12_n2048 --packets 16 --ebn0 2.0 \
 	  > $(@D).log 2>&1 || { tail -n 5 $(@D).log; exit 1; }
 
