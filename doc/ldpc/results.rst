@@ -7,7 +7,7 @@ watches the two streams and the ports of each core (``busy_o``, ``ld_start_i``, 
 ``res_done_i``) and prints one line per event. ``dv/ldpc/model/perf.py`` writes the cases through
 the case generator and reads the figures from the logs. Every run is a normal pool case, so the
 sink checks every output beat against the bit-true model, and a figure counts only from a log
-that ends with the testbench's PASS line.
+that holds the testbench's PASS line.
 
 The runs are outside CI. Run each with ``-j 4``:
 
@@ -70,8 +70,9 @@ loaded, so a core that always holds the next codeword shows 100%.
      - 92.4% / 0.0%
      - 500 / 0
 
-The pool gives a packet to core 0 whenever core 0 can load it, so at 512 Mbit/s core 1 takes the
-rate-1/2 packets that find core 0 full and no rate-3/4 packet at all.
+In these runs the pool gave a packet to core 0 whenever core 0 could load it. At 512 Mbit/s core 1
+therefore took only the rate-1/2 packets that found core 0 full, and no rate-3/4 packet, because
+one core decodes the rate-3/4 code at about 560 Mbit/s.
 
 Saturation and clocks per iteration
 -----------------------------------
@@ -104,7 +105,8 @@ by 5. The rest is the fixed cost of a codeword (final pass, syndrome pass and re
      - 1,123.7 Mbit/s
      - 100.0% / 99.8%
 
-Both codes stay well inside the budget of 288 clocks per iteration.
+At 512 Mbit/s with two cores, a core may spend 288 clocks per iteration at 10 iterations, so both
+codes leave a margin.
 
 Error rate
 ----------
