@@ -55,16 +55,19 @@ $(LDPC_PERF_BIN): $(LDPC_PERF_SOURCES)
 
 # cases
 $(LDPC_PERF_CASES)/%-load/perf.json: $(LDPC_PERF_MODEL)
+	@mkdir -p $(LDPC_PERF_CASES)
 	$(LDPC_PERF) load-case --out $(@D) --code $* --packets $(LDPC_PERF_PACKETS) \
 	  --offset $(LDPC_PERF_OFFSET_$*) --ebn0 $(LDPC_PERF_EBN0_$*) > $(@D).log 2>&1 \
 	  || { tail -n 5 $(@D).log; exit 1; }
 	@tail -n 1 $(@D).log
 
 $(LDPC_PERF_CASES)/%-iter/perf.json: $(LDPC_PERF_MODEL)
+	@mkdir -p $(LDPC_PERF_CASES)
 	$(LDPC_PERF) iter-case --out $(@D) --code $* --packets 4 --offset $(LDPC_PERF_OFFSET_$*) \
 	  --ebn0 $(LDPC_PERF_EBN0_$*) > $(@D).log 2>&1 || { tail -n 5 $(@D).log; exit 1; }
 
 $(LDPC_PERF_CASES)/%/perf.json: $(LDPC_PERF_MODEL)
+	@mkdir -p $(LDPC_PERF_CASES)
 	$(LDPC_PERF) fer-case --out $(@D) --code $(call ldpc_perf_code,$*) \
 	  --ebn0 $(lastword $(subst -, ,$*)) --offset $(call ldpc_perf_offset,$*) \
 	  --frames $(LDPC_PERF_FRAMES) --seed $(SEED) > $(@D).log 2>&1 \
