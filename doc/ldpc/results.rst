@@ -42,6 +42,8 @@ The load case holds 500 packets of one reference code (n = 2,048, iteration limi
 termination off, offset 2 for rate 1/2 and 1 for rate 3/4) at Eb/N0 2.5 dB or 3.5 dB. The source
 offers header p no earlier than p × 4 µs after the start of play (``+schedule_ps=4000000``), which
 is 512 Mbit/s of coded bits over 2 ms. The sink takes a beat in 75% of clocks at random. The
+testbench's register and table reads in traffic stay on, so a core now and then waits a clock
+for its table port. The
 source is behind its schedule by the packets that are due and not yet sent, counted at each
 header. The latency of a packet runs from its input's last beat to the first clock in which its
 status beat is offered. Core occupancy is the share of clocks with ``busy_o`` high, from the first
