@@ -205,6 +205,12 @@ baseline found.
      - 0.11 dB
      - 5.16
 
+A second draw of the noise (``make ldpc-perf-fer SEED=2``) put the pool at 2.00 dB and the
+floating-point decoder at 1.89 dB for rate 1/2 (gap 0.11 dB, 6.43 iterations), and at 2.98 dB and
+2.93 dB for rate 3/4 (gap 0.05 dB, 5.31 iterations). The spread between the two draws, up to
+0.07 dB, comes from the 2,000 frames a point. ``make ldpc-perf-load SEED=2`` gave the same load
+figures within 0.02 µs.
+
 The ten points run as ten simulations in parallel. With ``-j 4`` the target took about 5 minutes
 on a loaded 8-core machine, most of it in the case generation, which runs both decoders of the
 model on every frame. You can set the frames a point with ``LDPC_PERF_FRAMES``.
