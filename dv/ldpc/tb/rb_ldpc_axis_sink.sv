@@ -58,22 +58,16 @@ module rb_ldpc_axis_sink
     ok = read_case_file(path, lines);
     if (!ok) errors++;
     foreach (lines[n]) begin
-      longint last;
+      bit last;
       bit [127:0] data;
       bit [127:0] mask;
       split_words(lines[n].text, words);
-      if (words.size() != 3 || !parse_range(
-              words[0], 0, 1, last
-          ) || !parse_beat(
-              words[1], data
-          ) || !parse_beat(
-              words[2], mask
-          )) begin
+      if (!parse_beat_line(words, 1'b1, last, data, mask)) begin
         fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
         ok = 0;
         break;
       end
-      expected_last.push_back(last != 0);
+      expected_last.push_back(last);
       expected_data.push_back(data);
       expected_mask.push_back(mask);
     end

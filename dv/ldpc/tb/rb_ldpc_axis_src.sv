@@ -49,19 +49,16 @@ module rb_ldpc_axis_src
     ok = read_case_file(path, lines);
     if (!ok) errors++;
     foreach (lines[n]) begin
-      longint last;
+      bit last;
       bit [127:0] data;
+      bit [127:0] unused;
       split_words(lines[n].text, words);
-      if (words.size() != 2 || !parse_range(
-              words[0], 0, 1, last
-          ) || !parse_beat(
-              words[1], data
-          )) begin
+      if (!parse_beat_line(words, 1'b0, last, data, unused)) begin
         fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
         ok = 0;
         break;
       end
-      beat_last.push_back(last != 0);
+      beat_last.push_back(last);
       beat_data.push_back(data);
     end
     if (ok && beat_data.size() == 0) begin

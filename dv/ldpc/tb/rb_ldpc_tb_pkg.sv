@@ -69,6 +69,20 @@ package rb_ldpc_tb_pkg;
     return ok && wide[WideBits-1:32] == 0;
   endfunction
 
+  // Parse a stream line: tlast, data and, with_mask set, the mask.
+  function automatic bit parse_beat_line(input string words[$], input bit with_mask,
+                                         output bit last, output bit [127:0] data,
+                                         output bit [127:0] mask);
+    longint value;
+    last = 0;
+    data = '0;
+    mask = '1;
+    if (words.size() != (with_mask ? 3 : 2) || !parse_range(words[0], 0, 1, value)) return 0;
+    last = value != 0;
+    if (!parse_beat(words[1], data)) return 0;
+    return !with_mask || parse_beat(words[2], mask);
+  endfunction
+
   // Parse a decimal word within [low, high].
   function automatic bit parse_range(input string word, input longint low, input longint high,
                                      output longint value);
