@@ -220,7 +220,7 @@ rb_ldpc verification document.
      - Posterior memories and a difference buffer, both one-read-one-write, listed with their
        sizes.
      - The throughput run at the target rate with core occupancy printed, ``make ldpc-perf-load``
-       (outside CI). No result of it is recorded yet.
+       (outside CI), with its figures in the LDPC performance results.
    * - L2
      - Layers {0,1,2,3}, {4,5,6,7}, {0,8,9,10}: a check of the next layer against the current
        one only lets the third layer read column 0 five clocks before the first layer writes it
@@ -245,8 +245,8 @@ rb_ldpc verification document.
        the target.
      - The throughput run at 512 Mbit/s, iteration limit 10, early termination off, rates 1/2
        and 3/4, with core occupancy printed (``make ldpc-perf-load``), and clocks per iteration
-       from lone codewords (``make ldpc-perf-sat``), both outside CI. No result of them is
-       recorded yet.
+       from lone codewords (``make ldpc-perf-load``, ``make ldpc-perf-sat``), both outside CI,
+       with their figures in the LDPC performance results.
    * - L4
      - A packet of profile 3 is still loading when software disables the profile, reads busy as
        0, rewrites it with another Z and enables it again. The packet then fails its length check

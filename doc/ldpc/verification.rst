@@ -366,6 +366,10 @@ generator makes the test fail.
 Results
 -------
 
+The throughput, latency and error-rate runs (``make ldpc-perf-load``, ``make ldpc-perf-sat`` and
+``make ldpc-perf-fer``) play the pool testbench outside CI, and their figures are in the LDPC
+performance results.
+
 .. list-table::
    :header-rows: 1
 
@@ -387,10 +391,6 @@ Known issues
 ``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
 nor the output buffer is pushed while full. It is listed in ``COVER_KNOWN`` for the demodulator
 already.
-
-The throughput run at 512 Mbit/s with the reference rate-1/2 and rate-3/4 codes, its latency
-check and the frame error rate of the design are run outside CI by ``make ldpc-perf-load``,
-``make ldpc-perf-sat`` and ``make ldpc-perf-fer``. No result of them is recorded yet.
 
 These tests of the plan are not built yet:
 
