@@ -93,12 +93,14 @@ release. When ``apb.txt`` is done it starts the input and the output backpressur
 times a ``STAT_CLEAR`` write to complete in the clock in which the first header beat is taken
 (from the clocks that a first ``STAT_CLEAR`` write took). The clear goes first, so ``final.txt``
 still finds every header counted.
+
 While packets flow, the APB master reads a register or a table entry every 1 to 100 clocks:
 ``ID`` (compared with its value), ``STATUS`` and ``PROF_BUSY`` (no ``pslverr``), and table entries
 that ``apb.txt`` wrote (compared in their fields). Table reads are always allowed and take a core's
-table port for a clock, which must change no output bit. After
-the last expected output beat has been checked it polls ``STATUS.IDLE`` until it reads 1, runs
-``final.txt``, reads ``IRQ_STATUS`` and ``IRQ_ENABLE`` and compares ``irq`` with the enabled
+table port for a clock, which must change no output bit.
+
+After the last expected output beat has been checked the testbench polls ``STATUS.IDLE`` until it
+reads 1, runs ``final.txt``, reads ``IRQ_STATUS`` and ``IRQ_ENABLE`` and compares ``irq`` with the enabled
 causes. The run passes only if every check passed and every expected beat was checked, and then
 prints ``PASS rb_ldpc_tb <case>`` as its last line. It stops with ``$fatal`` at the watchdog
 or after 40 errors. Without a ``watchdog`` line in ``tb.txt`` the limit is 200,000 clocks plus
@@ -131,8 +133,9 @@ Reset in traffic
    register and disables every profile. It then plays the whole case again and checks it in full,
    ``final.txt`` included.
 
-Plusargs are ``+case=<folder>`` (required), ``+seed=N`` (default 1) and ``+reset_at=P`` (default
-0, no reset in traffic).
+Plusargs are ``+case=<folder>`` (required), ``+seed=N`` (default 1), ``+reset_at=P`` (default 0,
+no reset in traffic) and ``+schedule_ps=T``, which the performance runs use to offer header beats
+no faster than one every T picoseconds.
 
 Case files
 ----------
