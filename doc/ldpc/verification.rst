@@ -7,7 +7,8 @@ documents, generates every case: the code tables, the packets or codewords and e
 output bit. Two module-based SystemVerilog testbenches play the cases. The core testbench drives
 one ``rb_ldpc_core`` at its unit interface, so that the hardest unit is checked codeword by
 codeword with every stall the pool can cause. The pool testbench drives ``rb_ldpc`` at its ports
-as an integrator would. Every case runs in Verilator and in the simulator.
+as an integrator would. Every case runs in Verilator and in the simulator. The model and its
+case generator are described in the rb_ldpc reference model document.
 
 Core testbench
 --------------
