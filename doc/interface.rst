@@ -386,7 +386,7 @@ any value to clear.
    * - 0x000
      - ``ID``
      - RO
-     - 0x52420100
+     - 0x52420101
      - block identifier and version
    * - 0x004
      - ``STATUS``

@@ -47,7 +47,7 @@ localparam RB_REG_ST_BASE = 16'h2000;
 localparam RB_REG_ST_STRIDE = 64;
 
 // reset values
-localparam [31:0] RB_ID_VALUE = 32'h5242_0100;
+localparam [31:0] RB_ID_VALUE = 32'h5242_0101;
 localparam [31:0] RB_UW_LO_RESET = 32'h5BB3_57E0;
 localparam [31:0] RB_UW_HI_RESET = 32'h4314_F472;
 localparam [31:0] RB_DET_THR_RESET = 32'h0000_3800;
