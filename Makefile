@@ -9,7 +9,8 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 SEED ?= 1
-JOBS ?= 2
+# compiler jobs of a one-step Verilator build
+JOBS ?= $(shell nproc)
 RUN_TIMEOUT ?= 900
 # full_load ran about 17 minutes on a loaded machine, past RUN_TIMEOUT.
 LOAD_TIMEOUT ?= 3600
@@ -63,9 +64,20 @@ UNITS := $(patsubst dv/tb/unit/%_tb.f,%,$(UNIT_LISTS))
 
 # Compile the testbench models at -O1: at the default -Os the instrumented top-level testbench
 # spends several times as long in the C++ compiler.
-VL_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
-	--x-assign unique --x-initial unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
+VL_MODEL_FLAGS := --timing --assert -Wno-fatal --timescale 1ps/1ps --x-assign unique --x-initial unique
+VL_COMPILE := OPT_FAST=-O1
+# one-step build, as the performance runs use it
+VL_BUILD_FLAGS := --binary $(VL_MODEL_FLAGS) -j $(JOBS) -MAKEFLAGS $(VL_COMPILE)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Compile through ccache where it is installed, with one cache for this tree and the mutant
+# copies, so that a copy recompiles only the files that its fault changes. The copies write
+# their sources anew, so the cache must not refuse headers for their recent times.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 # The test builds count line and branch points of the design and the cover points, and each run
 # leaves its counts beside its result for make coverage. COVERAGE=0 builds without them. Files
@@ -74,15 +86,16 @@ COVERAGE ?= 1
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_BUILD := $(BUILD)/coverage
 COV_CONFIG := $(COV_BUILD)/exclusions.vlt
-# VL_EXTRA adds options to the test builds.
+# The test builds leave the C++ compile to make, under this make's job limit. VL_EXTRA adds
+# options to them.
 VL_EXTRA ?=
+VL_TEST_BASE := --main --exe $(VL_MODEL_FLAGS) $(VL_EXTRA)
 ifeq ($(COVERAGE),1)
-VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA) --coverage-line --coverage-user dv/coverage/rb_cov.vlt \
-	$(COV_CONFIG)
+VL_TEST_FLAGS := $(VL_TEST_BASE) --coverage-line --coverage-user dv/coverage/rb_cov.vlt $(COV_CONFIG)
 VL_TEST_DEPS := $(COV_CONFIG)
 VL_COV_RUN = +verilator+coverage+file+$(@:.result=.dat)
 else
-VL_TEST_FLAGS := $(VL_BUILD_FLAGS) $(VL_EXTRA)
+VL_TEST_FLAGS := $(VL_TEST_BASE)
 VL_TEST_DEPS :=
 VL_COV_RUN =
 endif
@@ -165,13 +178,14 @@ elab-top:
 define run_test
 	@echo "run $(1)"
 	@mkdir -p $(RESULTS)
-	@if timeout $(RUN_TIMEOUT) $(2) > $(RESULTS)/$(1).log 2>&1 \
+	@start=$$(date +%s); \
+	if timeout $(RUN_TIMEOUT) $(2) > $(RESULTS)/$(1).log 2>&1 \
 	    && grep -qE '^PASS $(3)( |$$)' $(RESULTS)/$(1).log $(if $(4),&& $(4)); then \
 	  echo PASS > $(RESULTS)/$(1).result; \
 	else \
 	  echo FAIL > $(RESULTS)/$(1).result; tail -n 8 $(RESULTS)/$(1).log; \
-	fi
-	@echo "$$(cat $(RESULTS)/$(1).result) $(1)"
+	fi; \
+	echo "$$(cat $(RESULTS)/$(1).result) $(1), $$(( $$(date +%s) - start )) s"
 endef
 
 test:
@@ -227,12 +241,22 @@ top_fields_check = { grep -E '^ring: [a-z_]+ \(($(subst $(space),|,$(TOP_NEVER_U
 	status=$$?; [ $$status -eq 1 ] || { echo "FAIL: a field left out for a reason that no top-level \
 	case may give, or the log could not be read" >> $(1); false; }; }
 
+# Build a testbench in Verilator and print the time it took. Verilator skips its own step when
+# no source has changed.
+# $(1) top module, $(2) file list, $(3) build folder, $(4) program
+define verilate
+	@echo "build $(1) in Verilator"
+	@mkdir -p $(3)
+	+@start=$$(date +%s); \
+	{ $(VERILATOR) $(VL_TEST_FLAGS) --top-module $(1) -f $(2) --Mdir $(3) -o $(4) \
+	  && $(MAKE) --no-print-directory -C $(3) -f V$(1).mk $(VL_COMPILE); } > $(3)/build.log 2>&1 \
+	  || { tail -n 20 $(3)/build.log; exit 1; }; \
+	echo "built $(1), $$(( $$(date +%s) - start )) s"
+endef
+
 # top-level testbench, one Verilator build for every case
 $(TB_BIN): $(VL_TEST_DEPS) FORCE
-	@echo "build rb_tb in Verilator"
-	@mkdir -p $(TB_BUILD)
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module rb_tb -f $(TB_LIST) --Mdir $(TB_BUILD) -o rb_tb \
-	  > $(TB_BUILD)/build.log 2>&1 || { tail -n 20 $(TB_BUILD)/build.log; exit 1; }
+	$(call verilate,rb_tb,$(TB_LIST),$(TB_BUILD),rb_tb)
 
 # Generate a case with the reference model.
 $(TOP_CASE_BUILD)/%/expected.txt: $(TOP_CASE_SRC)/%.json $(wildcard dv/model/*.py)
@@ -253,10 +277,7 @@ $(RESULTS)/%.top-sim.result: $(TOP_CASE_BUILD)/%/expected.txt FORCE
 
 # unit testbenches
 $(UNIT_BUILD)/%/unit_tb: $(VL_TEST_DEPS) FORCE
-	@echo "build $*_tb in Verilator"
-	@mkdir -p $(UNIT_BUILD)/$*
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module $*_tb -f dv/tb/unit/$*_tb.f --Mdir $(UNIT_BUILD)/$* -o unit_tb \
-	  > $(UNIT_BUILD)/$*/build.log 2>&1 || { tail -n 20 $(UNIT_BUILD)/$*/build.log; exit 1; }
+	$(call verilate,$*_tb,dv/tb/unit/$*_tb.f,$(UNIT_BUILD)/$*,unit_tb)
 
 $(RESULTS)/%.unit-verilator.result: $(UNIT_BUILD)/%/unit_tb FORCE
 	$(call run_test,$*.unit-verilator,$(UNIT_BUILD)/$*/unit_tb +seed=$(SEED) $(VL_RUN_FLAGS) $(VL_COV_RUN),$*)
@@ -271,21 +292,19 @@ define run_lane
 	@echo "run $(1)"
 	@mkdir -p $(RESULTS)
 	@rm -rf $(4) && mkdir -p $(4)
-	@if timeout $(RUN_TIMEOUT) $(2) +case=$(3) +out=$(4) > $(RESULTS)/$(1).log 2>&1 \
+	@start=$$(date +%s); \
+	if timeout $(RUN_TIMEOUT) $(2) +case=$(3) +out=$(4) > $(RESULTS)/$(1).log 2>&1 \
 	    && $(PYTHON) dv/model/lanecmp.py $(3) $(4) >> $(RESULTS)/$(1).log 2>&1 \
 	    && tail -n 1 $(RESULTS)/$(1).log | grep -qE '^PASS rb_lane_tb( |$$)'; then \
 	  echo PASS > $(RESULTS)/$(1).result; \
 	else \
 	  echo FAIL > $(RESULTS)/$(1).result; tail -n 12 $(RESULTS)/$(1).log; \
-	fi
-	@echo "$$(cat $(RESULTS)/$(1).result) $(1)"
+	fi; \
+	echo "$$(cat $(RESULTS)/$(1).result) $(1), $$(( $$(date +%s) - start )) s"
 endef
 
 $(LANE_BIN): $(VL_TEST_DEPS) FORCE
-	@echo "build rb_lane_tb in Verilator"
-	@mkdir -p $(LANE_BUILD)
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module rb_lane_tb -f $(LANE_LIST) --Mdir $(LANE_BUILD) \
-	  -o rb_lane_tb > $(LANE_BUILD)/build.log 2>&1 || { tail -n 20 $(LANE_BUILD)/build.log; exit 1; }
+	$(call verilate,rb_lane_tb,$(LANE_LIST),$(LANE_BUILD),rb_lane_tb)
 
 $(LANE_CASE_BUILD)/%/lane_params.txt: $(TOP_CASE_SRC)/%.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/lanegen.py $< $(LANE_CASE_BUILD)/$*
@@ -409,6 +428,8 @@ $(FORMAL_BUILD)/%.result: FORCE
 MUTANT_UNITS ?= all
 MUTANT_ROWS ?= all
 MUTANT_JOBS ?= 2
+# compiler jobs of each copy, which recompiles only the few files that its fault changes
+MUTANT_BUILD_JOBS ?= 2
 # lane rows of kind lane-sim run in the simulator, from unknown values
 MUTANT_SIM_LANE = $(call SIM_RUN,$(LANE_LIST),rb_lane_tb,1)
 # Survivors that still wait for a new test, each under Known issues in KNOWN_ISSUE_DOCS.
@@ -416,7 +437,7 @@ MUTANT_KNOWN ?=
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --rows $(MUTANT_ROWS) --jobs $(MUTANT_JOBS) \
-	  --build-jobs $(JOBS) --known "$(MUTANT_KNOWN)" --issues "$(KNOWN_ISSUE_DOCS)" \
+	  --build-jobs $(MUTANT_BUILD_JOBS) --known "$(MUTANT_KNOWN)" --issues "$(KNOWN_ISSUE_DOCS)" \
 	  --sim-lane "$(MUTANT_SIM_LANE)"
 
 # the equivalence proofs of the mutant table alone

@@ -1353,12 +1353,15 @@ test column names the check:
    * - ``proof:<name>``
      - the equivalence proof ``formal/<name>.sby`` of the design and the mutant
 
-Each test first runs on a copy of the design, and a test that fails there kills nothing: its rows
-fail the target. A mutant is killed when its test fails a check, including the testbench's cycle
-watchdog. A build error, a crash of the simulator or a run past the time limit is no kill and fails
-the target, and so does a survivor that is not in ``MUTANT_KNOWN``. The copies are built without
-coverage and with one output file per module, through a compiler cache when ``ccache`` is
-installed, so that each copy recompiles little more than its faulty module. A known survivor must be named under Known issues
+Each test first runs on the design, and a test that fails there kills nothing: its rows fail the
+target. A mutant is killed when its test fails a check, including the testbench's cycle watchdog.
+A build error, a crash of the simulator or a run past the time limit is no kill and fails the
+target, and so does a survivor that is not in ``MUTANT_KNOWN``. The tests on the design run on the
+Verilator builds of ``make test`` in the project's own ``build`` folder, which ``make mutants``
+builds first where ``make test`` has not. The copies are built with the same options, through
+one compiler cache with the project's builds when ``ccache`` is installed, so that a copy
+compiles only the files that its fault changes. Verilator itself still reads each copy whole,
+which takes most of a copy's build. A known survivor must be named under Known issues
 below. At most two rows may be waived, each with its reason in the waiver column. The target
 prints each mutant's result as it ends and a table of all of them at the end. ``make
 mutant-proofs`` runs the proofs alone.

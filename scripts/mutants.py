@@ -188,35 +188,22 @@ def apply(row, root):
 
 
 def copy_tree(row, tracked):
-    """Copy the tracked files and apply the row's fault to the copy; row None copies the design."""
-    root = os.path.join("build", "mutants", "m%s" % (row["id"] if row else "0"))
+    """Copy the tracked files and apply the row's fault to the copy."""
+    root = os.path.join("build", "mutants", "m%s" % row["id"])
     shutil.rmtree(root, ignore_errors=True)
     for name in tracked:
         target = os.path.join(root, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
-    return root if row is None or apply(row, root) else None
-
-
-def build_env():
-    """Share compiled objects between the copies: a fault changes few of the generated files."""
-    env = dict(os.environ)
-    if shutil.which("ccache"):
-        env["OBJCACHE"] = "ccache"
-        env["CCACHE_DIR"] = os.path.abspath(os.path.join("build", "mutants", "ccache"))
-        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
-    return env
+    return root if apply(row, root) else None
 
 
 def make(root, target, args, log):
-    # One output file per module, so that a copy recompiles little more than its faulty module.
-    # The copies keep the tests' -O1. At -O0 the top-level cases ran about three times as long,
-    # which costs more than the compiler cache leaves to gain on the few files that a fault changes.
-    command = ["make", "-C", root, "COVERAGE=0", "JOBS=%d" % args.build_jobs, "VL_EXTRA=--output-groups 0",
-               target]
+    # The copies build with the options of make test, which the Makefile passes down, and through
+    # its compiler cache, so that a copy recompiles only the files that its fault changes.
+    command = ["make", "-C", root, "-j%d" % args.build_jobs, target]
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout,
-                                env=build_env())
+        result = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout)
     except subprocess.TimeoutExpired:
         return "build-timeout"
     if result.returncode != 0:
@@ -304,32 +291,41 @@ def keep_log(path, label):
         handle.write("\n".join(tail) + "\n")
 
 
-def build_design(target, root, args):
-    """Build one testbench on the copy of the design, which also fills the compiler cache."""
-    log = os.path.join(root, "design.%s.build.log" % target.replace("/", "_"))
-    status = make(root, target, args, log)
-    keep_log(log, os.path.basename(log))
+DESIGN_LOGS = os.path.join("build", "mutants", "design")
+
+
+def build_design(target, args):
+    """Build one testbench in this tree, as make test does, which also fills the compiler cache."""
+    os.makedirs(DESIGN_LOGS, exist_ok=True)
+    log = os.path.join(DESIGN_LOGS, "%s.build.log" % target.replace("/", "_"))
+    status = make(".", target, args, log)
+    keep_log(log, "design." + os.path.basename(log))
     return status or "built"
 
 
-def run_one(row, tracked, args, test=None, root=None):
-    """Run one mutant in its own copy, or a test on the copy of the design, whose build is done."""
-    root = root or copy_tree(row, tracked)
+def run_one(row, tracked, args, test=None):
+    """Run one mutant in its own copy, or a test on the design's own build in this tree."""
+    root = copy_tree(row, tracked) if row is not None else "."
     if root is None:
         return "gone"
     test = test or row["test"]
     kind, name = test.split(":", 1)
     if row is None:
         label = "design." + test.replace(":", "_")
-        build_log = os.path.join(root, label + ".build.log")
-        run_log = os.path.join(root, label + ".run.log")
+        work = os.path.join(DESIGN_LOGS, label)
+        build_log = os.path.join(work, "build.log")
+        run_log = os.path.join(work, "run.log")
     else:
         label = os.path.basename(root)
+        work = root
         build_log = os.path.join(root, "mutant_build.log")
         run_log = os.path.join(root, "mutant_run.log")
+    os.makedirs(work, exist_ok=True)
     target = testbench(test)
     status = make(root, target, args, build_log) if row is not None and target else None
-    sim_flags = ["+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"]
+    # A build with coverage writes its counts at the end of a run, here away from those of make test.
+    sim_flags = ["+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1",
+                 "+verilator+coverage+file+" + os.path.abspath(os.path.join(work, "coverage.dat"))]
     if status:
         pass
     elif kind == "unit":
@@ -340,7 +336,7 @@ def run_one(row, tracked, args, test=None, root=None):
             + sim_flags, "rb_tb", run_log, args)
     elif kind in ("lane", "lane-sim"):
         # The tests on the design share its copy, so each writes its own output folder.
-        out = os.path.abspath(os.path.join(root, "build", "lane_out", kind + "_" + name))
+        out = os.path.abspath(os.path.join(work, "lane_out", kind + "_" + name))
         shutil.rmtree(out, ignore_errors=True)
         os.makedirs(out)
         case = os.path.abspath(os.path.join("build", "lane", name))
@@ -448,11 +444,11 @@ def run(args):
             return 1
 
     # Every simulated test must pass on the design itself, or a failure would count as a kill.
-    # The testbenches are built on a copy of the design before any copy of a mutant, so that the
-    # copies find the unchanged files in the compiler cache. The mutants run alongside the tests
-    # on the design, and a row whose test fails there is reported as such.
+    # The design's testbenches are those of make test in this tree, built first where make test
+    # has not built them, so that the copies find the unchanged files in the compiler cache. The
+    # mutants run alongside the tests on the design, and a row whose test fails there is reported
+    # as such.
     tests = sorted({r["test"] for r in rows if not r.get("waiver") and not r["test"].startswith("proof:")})
-    design = copy_tree(None, tracked) if tests else None
     targets = sorted({testbench(test) for test in tests if testbench(test)},
                      key=lambda target: (not target.endswith("rb_tb"), target))
     results_of = {}
@@ -461,7 +457,7 @@ def run(args):
         def work(target=target):
             print("mutants: build %s on the design" % target, flush=True)
             start = time.time()
-            status = build_design(target, design, args)
+            status = build_design(target, args)
             print("mutants: build %s on the design: %s, %d s" % (target, status, time.time() - start), flush=True)
             return status
         tasks.append(("build " + target, (0, number), [], work))
@@ -472,7 +468,7 @@ def run(args):
                 status = "build-error"
             else:
                 print("mutants: %s on the design" % test, flush=True)
-                status = run_one(None, tracked, args, test, design)
+                status = run_one(None, tracked, args, test)
             print("mutants: %s on the design: %s, %d s" % (test, "passes" if status == "survived" else status,
                                                            time.time() - start), flush=True)
             return status
