@@ -172,8 +172,8 @@ elab-top:
 
 # tests
 
-# Write a test's verdict: PASS needs exit status 0, the testbench's own PASS line and the
-# optional further check.
+# Write a test's verdict and its seed: PASS needs exit status 0, the testbench's own PASS line
+# and the optional further check.
 # $(1) test name, $(2) command, $(3) PASS line, $(4) further check
 define run_test
 	@echo "run $(1)"
@@ -185,6 +185,7 @@ define run_test
 	else \
 	  echo FAIL > $(RESULTS)/$(1).result; tail -n 8 $(RESULTS)/$(1).log; \
 	fi; \
+	echo $(SEED) > $(RESULTS)/$(1).seed; \
 	echo "$$(cat $(RESULTS)/$(1).result) $(1), $$(( $$(date +%s) - start )) s"
 endef
 
@@ -300,6 +301,7 @@ define run_lane
 	else \
 	  echo FAIL > $(RESULTS)/$(1).result; tail -n 12 $(RESULTS)/$(1).log; \
 	fi; \
+	echo $(SEED) > $(RESULTS)/$(1).seed; \
 	echo "$$(cat $(RESULTS)/$(1).result) $(1), $$(( $$(date +%s) - start )) s"
 endef
 

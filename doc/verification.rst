@@ -1358,7 +1358,8 @@ target. A mutant is killed when its test fails a check, including the testbench'
 A build error, a crash of the simulator or a run past the time limit is no kill and fails the
 target, and so does a survivor that is not in ``MUTANT_KNOWN``. The tests on the design run on the
 Verilator builds of ``make test`` in the project's own ``build`` folder, which ``make mutants``
-builds first where ``make test`` has not. The copies are built with the same options, through
+builds first where ``make test`` has not. A test that ``make test`` passed at seed 1 on the same
+build and case files is taken as passed and not run again. The copies are built with the same options, through
 one compiler cache with the project's builds when ``ccache`` is installed, so that a copy
 compiles only the files that its fault changes. Verilator itself still reads each copy whole,
 which takes most of a copy's build. A known survivor must be named under Known issues

@@ -279,6 +279,26 @@ def testbench(test):
             "lane": "build/rb_lane_tb/rb_lane_tb"}.get(kind)
 
 
+def passed_in_make_test(test):
+    """Whether make test passed the test at seed 1 on the same build and case files."""
+    kind, name = test.split(":", 1)
+    suffix = {"unit": "unit-verilator", "case": "top-verilator", "lane": "lane-verilator"}.get(kind)
+    if suffix is None:
+        return False
+    result = os.path.join("build", "test", "%s.%s" % (name, suffix))
+    inputs = [testbench(test)] + {"case": ["build/cases/%s/expected.txt" % name],
+                                  "lane": ["build/lane/%s/lane_params.txt" % name]}.get(kind, [])
+    try:
+        with open(result + ".result") as handle:
+            verdict = handle.read().strip()
+        with open(result + ".seed") as handle:
+            seed = handle.read().strip()
+        newest = max(os.path.getmtime(path) for path in inputs)
+        return verdict == "PASS" and seed == "1" and os.path.getmtime(result + ".result") >= newest
+    except OSError:
+        return False
+
+
 def keep_log(path, label):
     """Keep the end of a build or run log."""
     if not os.path.exists(path):
@@ -445,9 +465,10 @@ def run(args):
 
     # Every simulated test must pass on the design itself, or a failure would count as a kill.
     # The design's testbenches are those of make test in this tree, built first where make test
-    # has not built them, so that the copies find the unchanged files in the compiler cache. The
-    # mutants run alongside the tests on the design, and a row whose test fails there is reported
-    # as such.
+    # has not built them, so that the copies find the unchanged files in the compiler cache. A
+    # test that make test passed at seed 1 on the same build and case files is not run again.
+    # The mutants run alongside the tests on the design, and a row whose test fails there is
+    # reported as such.
     tests = sorted({r["test"] for r in rows if not r.get("waiver") and not r["test"].startswith("proof:")})
     targets = sorted({testbench(test) for test in tests if testbench(test)},
                      key=lambda target: (not target.endswith("rb_tb"), target))
@@ -466,6 +487,9 @@ def run(args):
             start = time.time()
             if testbench(test) and results_of.get("build " + testbench(test)) != "built":
                 status = "build-error"
+            elif passed_in_make_test(test):
+                print("mutants: %s passed in make test on this build" % test, flush=True)
+                status = "survived"
             else:
                 print("mutants: %s on the design" % test, flush=True)
                 status = run_one(None, tracked, args, test)
