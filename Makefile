@@ -117,14 +117,6 @@ KNOWN_ISSUE_DOCS := doc/verification.rst
 LINT_TARGETS := lint-rtl lint-tb
 ELAB_TARGETS := elab-top
 
-# A second block brings its rules in a fragment of its own, read here so that it can extend the
-# lists above before the targets below take them. The fragment appends its steps to LINT_TARGETS
-# and ELAB_TARGETS, its tests to TEST_NAMES and its document to KNOWN_ISSUE_DOCS. Each test is
-# named <name>.<kind> and needs a rule for $(RESULTS)/<name>.<kind>.result that writes PASS or
-# FAIL (run_test below does), so that make test counts it in its closing line. Its known
-# failures join KNOWN_FAIL.
--include dv/ldpc/ldpc.mk
-
 .PHONY: all lint lint-rtl lint-tb test test-runs load load-runs elab elab-top coverage formal formal-runs \
 	mutants mutant-proofs tool-versions tools-present clean FORCE
 
@@ -136,6 +128,14 @@ include tools/synth.mk
 include tools/signoff.mk
 -include dv/model/model.mk
 -include dv/tests/perf.mk
+
+# A second block brings its rules in a fragment of its own, read here so that it can extend the
+# lists above before the targets below take them. The fragment appends its steps to LINT_TARGETS
+# and ELAB_TARGETS, its tests to TEST_NAMES and its document to KNOWN_ISSUE_DOCS. Each test is
+# named <name>.<kind> and needs a rule for $(RESULTS)/<name>.<kind>.result that writes PASS or
+# FAIL (run_test below does), so that make test counts it in its closing line. Its known
+# failures join KNOWN_FAIL.
+-include dv/ldpc/ldpc.mk
 
 # lint
 
