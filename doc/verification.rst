@@ -1369,12 +1369,13 @@ mutant-proofs`` runs the proofs alone.
 
 The front-end rows run against lane cases, the rows of the decoder, parity and records units
 against their unit testbenches, the register rows and mutants 22 and 23 against top-level cases,
-and mutants 1, 5, 8, 13, 19 and 21 as equivalence proofs. Mutants 4 and 15 fail ``lane_reset`` in
-the simulator on the header checker's ``a_known`` and the soft-buffer checker's ``a_queue_level``.
-Mutant 23 fails ``one_burst_r12`` on the parity checker's ``a_held``, 28 fails ``register_access``
-with one record missing, 29 fails ``reset_traffic`` on the register checker's ``a_ring_start`` in
-the first clock after reset, and 30 fails ``irq_coalesce``, whose ``RECORDS`` timer check finds
-the cause one clock late. A signal-by-signal proof in the manner of mutant 5, not kept in the
+and mutants 1, 5, 8, 13, 19 and 21 as equivalence proofs. Each row names the shortest case that
+was seen to kill it. Most lane rows run against ``lane_shuffled``, the shortest lane case, but
+mutant 11 passes it and runs against ``lane_lock``. Mutants 4 and 15 fail ``lane_shuffled`` in the
+simulator on the header checker's ``a_known``. Mutant 23 fails ``one_burst_r12`` on the parity
+checker's ``a_held``, 28 fails it with its one record missing, and 29 fails it on the register
+checker's ``a_ring_start`` in the first clock after reset. Mutant 30 fails ``irq_coalesce``, whose
+``RECORDS`` timer check finds the cause one clock late. A signal-by-signal proof in the manner of mutant 5, not kept in the
 project, found mutant 29 equal to the design at the outputs of the register block and the
 records unit, so only the checker sees it.
 
