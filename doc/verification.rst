@@ -1588,10 +1588,26 @@ at a load average of about 3 to 5 on eight cores, every task passed in about 7.5
 scheduler, and ``prove`` 27 s and ``cover`` 13 s for the records unit. The proofs of mutants 8
 and 13 take about 5 and 2 minutes of processor time.
 
-The last whole ``.ci/run`` before the testbench builds were shared, in a clean clone with an empty
-``HOME`` and four mutants at a time, took 51 minutes on eight cores while other runs kept the
-load average at about 8 to 12: ``make lint test elab`` 1,814 s, ``make coverage`` 3 s, ``make
+The last whole ``.ci/run`` on eight cores ran before the testbench builds were shared. In a clean
+clone with an empty ``HOME`` and four mutants at a time it took 51 minutes while other runs kept
+the load average at about 8 to 12: ``make lint test elab`` 1,814 s, ``make coverage`` 3 s, ``make
 formal`` 414 s and ``make mutants`` 846 s (24 killed, 6 proved equal).
+
+With the builds shared, ``.ci/run`` in a clean clone with an empty ``HOME``, held to two cores by
+``taskset``, ran while other work kept the machine's load average between 5 and 31 on its eight
+cores. ``make lint test elab`` took about 74 minutes (68 passed, 0 failed). The build of the
+top-level testbench took 1,015 s of it, and each of the 37 top-level cases ran from 47 s to 587 s
+(``eight_msg_r12``). The lane and unit cases in the simulator took 15 s or less each. ``make
+coverage`` measured 99.7% of the design's lines and 98.5% of its branches, with 144 of the 144
+cover points of the test plan hit, and ``make formal`` passed every task, the scheduler's
+``prove`` in 313 s. ``make mutants`` took 691 s (24 killed, 6 proved equal), and the whole run
+took 93 minutes: 4,472 s, 2 s, 313 s and 691 s for the four steps. That run had the mutant table's
+earlier test column, and it ran every test of the mutants on the design again. ``make mutants``
+with the table as it stands, run alone on two
+cores at a load average of 6 to 17 on a tree whose top-level and lane testbenches were built, took
+1,395 s (24 killed, 6 proved equal). A copy of the top-level testbench is compiled in about 100 s
+through the shared cache, against about 460 s for a build without it, because only a few of its
+files change.
 
 Known issues
 ------------
@@ -1658,5 +1674,6 @@ be named here.
   For every block but ``rb_ing``, ``rb_tim``, ``rb_det``, ``rb_car``, ``rb_hdr``,
   ``rb_dec_trace`` and ``rb_reg`` the routing of every net rests on the router's log alone
   (Synthesis and layout).
-- CI misses the half hour that it aims at. The last whole ``.ci/run`` before the builds were
-  shared took 51 minutes on eight cores at a load average of about 8 to 12 (Results).
+- CI misses the half hour that it aims at. On two cores ``make lint test elab`` alone took about
+  74 minutes at a load average of 5 to 31, most of it in the build of the top-level testbench and
+  its 37 cases in Verilator (Results).
