@@ -1601,7 +1601,7 @@ top-level testbench took 1,015 s of it, and each of the 37 top-level cases ran f
 coverage`` measured 99.7% of the design's lines and 98.5% of its branches, with 144 of the 144
 cover points of the test plan hit, and ``make formal`` passed every task, the scheduler's
 ``prove`` in 313 s. ``make mutants`` took 691 s (24 killed, 6 proved equal), and the whole run
-took 93 minutes: 4,472 s, 2 s, 313 s and 691 s for the four steps. That run had the mutant table's
+took 92 minutes: 4,472 s, 2 s, 313 s and 691 s for the four steps. That run had the mutant table's
 earlier test column, and it ran every test of the mutants on the design again. ``make mutants``
 with the table as it stands, run alone on two
 cores at a load average of 6 to 17 on a tree whose top-level and lane testbenches were built, took
@@ -1675,5 +1675,5 @@ be named here.
   ``rb_dec_trace`` and ``rb_reg`` the routing of every net rests on the router's log alone
   (Synthesis and layout).
 - CI misses the half hour that it aims at. On two cores ``make lint test elab`` alone took about
-  74 minutes at a load average of 5 to 31, most of it in the build of the top-level testbench and
-  its 37 cases in Verilator (Results).
+  74 minutes and the whole run 92 minutes at a load average of 5 to 31, most of it in the build of
+  the top-level testbench and its 37 cases in Verilator (Results).
