@@ -1349,24 +1349,29 @@ test column names the check:
    * - ``proof:<name>``
      - the equivalence proof ``formal/<name>.sby`` of the design and the mutant
 
-Each test first runs on a copy of the design, and a test that fails there kills nothing: its rows
-fail the target. A mutant is killed when its test fails a check, including the testbench's cycle
-watchdog. A build error, a crash of the simulator or a run past the time limit is no kill and fails
-the target, and so does a survivor that is not in ``MUTANT_KNOWN``. The copies are built without
-coverage and with one output file per module, through a compiler cache when ``ccache`` is
-installed, so that each copy recompiles little more than its faulty module. A known survivor must be named under Known issues
+Each test first runs on the design, and a test that fails there kills nothing: its rows fail the
+target. A mutant is killed when its test fails a check, including the testbench's cycle watchdog.
+A build error, a crash of the simulator or a run past the time limit is no kill and fails the
+target, and so does a survivor that is not in ``MUTANT_KNOWN``. The tests on the design run on the
+Verilator builds of ``make test`` in the project's own ``build`` folder, which ``make mutants``
+builds first where ``make test`` has not. A test that ``make test`` passed at seed 1 on the same
+build and case files is taken as passed and not run again. The copies are built with the same options, through
+one compiler cache with the project's builds when ``ccache`` is installed, so that a copy
+compiles only the files that its fault changes. Verilator itself still reads each copy whole,
+which takes most of a copy's build. A known survivor must be named under Known issues
 below. At most two rows may be waived, each with its reason in the waiver column. The target
 prints each mutant's result as it ends and a table of all of them at the end. ``make
 mutant-proofs`` runs the proofs alone.
 
 The front-end rows run against lane cases, the rows of the decoder, parity and records units
 against their unit testbenches, the register rows and mutants 22 and 23 against top-level cases,
-and mutants 1, 5, 8, 13, 19 and 21 as equivalence proofs. Mutants 4 and 15 fail ``lane_reset`` in
-the simulator on the header checker's ``a_known`` and the soft-buffer checker's ``a_queue_level``.
-Mutant 23 fails ``one_burst_r12`` on the parity checker's ``a_held``, 28 fails ``register_access``
-with one record missing, 29 fails ``reset_traffic`` on the register checker's ``a_ring_start`` in
-the first clock after reset, and 30 fails ``irq_coalesce``, whose ``RECORDS`` timer check finds
-the cause one clock late. A signal-by-signal proof in the manner of mutant 5, not kept in the
+and mutants 1, 5, 8, 13, 19 and 21 as equivalence proofs. Each row names the shortest case that
+was seen to kill it. Most lane rows run against ``lane_shuffled``, the shortest lane case, but
+mutant 11 passes it and runs against ``lane_lock``. Mutants 4 and 15 fail ``lane_shuffled`` in the
+simulator on the header checker's ``a_known``. Mutant 23 fails ``one_burst_r12`` on the parity
+checker's ``a_held``, 28 fails it with its one record missing, and 29 fails it on the register
+checker's ``a_ring_start`` in the first clock after reset. Mutant 30 fails ``irq_coalesce``, whose
+``RECORDS`` timer check finds the cause one clock late. A signal-by-signal proof in the manner of mutant 5, not kept in the
 project, found mutant 29 equal to the design at the outputs of the register block and the
 records unit, so only the checker sees it.
 
@@ -1579,10 +1584,26 @@ at a load average of about 3 to 5 on eight cores, every task passed in about 7.5
 scheduler, and ``prove`` 27 s and ``cover`` 13 s for the records unit. The proofs of mutants 8
 and 13 take about 5 and 2 minutes of processor time.
 
-The last whole ``.ci/run`` before the testbench builds were shared, in a clean clone with an empty
-``HOME`` and four mutants at a time, took 51 minutes on eight cores while other runs kept the
-load average at about 8 to 12: ``make lint test elab`` 1,814 s, ``make coverage`` 3 s, ``make
+The last whole ``.ci/run`` on eight cores ran before the testbench builds were shared. In a clean
+clone with an empty ``HOME`` and four mutants at a time it took 51 minutes while other runs kept
+the load average at about 8 to 12: ``make lint test elab`` 1,814 s, ``make coverage`` 3 s, ``make
 formal`` 414 s and ``make mutants`` 846 s (24 killed, 6 proved equal).
+
+With the builds shared, ``.ci/run`` in a clean clone with an empty ``HOME``, held to two cores by
+``taskset``, ran while other work kept the machine's load average between 5 and 31 on its eight
+cores. ``make lint test elab`` took about 74 minutes (68 passed, 0 failed). The build of the
+top-level testbench took 1,015 s of it, and each of the 37 top-level cases ran from 47 s to 587 s
+(``eight_msg_r12``). The lane and unit cases in the simulator took 15 s or less each. ``make
+coverage`` measured 99.7% of the design's lines and 98.5% of its branches, with 144 of the 144
+cover points of the test plan hit, and ``make formal`` passed every task, the scheduler's
+``prove`` in 313 s. ``make mutants`` took 691 s (24 killed, 6 proved equal), and the whole run
+took 92 minutes: 4,472 s, 2 s, 313 s and 691 s for the four steps. That run had the mutant table's
+earlier test column, and it ran every test of the mutants on the design again. ``make mutants``
+with the table as it stands, run alone on two
+cores at a load average of 6 to 17 on a tree whose top-level and lane testbenches were built, took
+1,395 s (24 killed, 6 proved equal). A copy of the top-level testbench is compiled in about 100 s
+through the shared cache, against about 460 s for a build without it, because only a few of its
+files change.
 
 Known issues
 ------------
@@ -1649,5 +1670,6 @@ be named here.
   For every block but ``rb_ing``, ``rb_tim``, ``rb_det``, ``rb_car``, ``rb_hdr``,
   ``rb_dec_trace`` and ``rb_reg`` the routing of every net rests on the router's log alone
   (Synthesis and layout).
-- CI misses the half hour that it aims at. The last whole ``.ci/run`` before the builds were
-  shared took 51 minutes on eight cores at a load average of about 8 to 12 (Results).
+- CI misses the half hour that it aims at. On two cores ``make lint test elab`` alone took about
+  74 minutes and the whole run 92 minutes at a load average of 5 to 31, most of it in the build of
+  the top-level testbench and its 37 cases in Verilator (Results).
