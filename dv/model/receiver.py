@@ -219,8 +219,12 @@ class ChannelReceiver:
         gain_p = 2.0 ** -(p.tim_kp + 16)
         gain_i = 2.0 ** -(p.tim_ki + 16)
         step = step_nom
+        period_nom = 2.0 ** 32 / step_nom
         t = 2.0
         parity = 0
+        next_parity = 0
+        moved_from = None
+        last_on_time = None
 
         zr = [0.0] * MF_TAPS
         zi = [0.0] * MF_TAPS
@@ -269,16 +273,28 @@ class ChannelReceiver:
                     yi += mf[m] * zi[m]
                 y.append(complex(yr, yi))
 
+                # relabel on-time outputs from the first moved centre
+                if j == moved_from:
+                    parity = next_parity
+
                 # Gardner on on-time outputs
                 if j >= 2 and (j & 1) == parity:
-                    a = y[j]
-                    b = y[j - 2]
-                    mid = y[j - 1]
-                    e = (a.real - b.real) * mid.real + (a.imag - b.imag) * mid.imag
-                    integ = min(max(integ + e * gain_i, -clamp), clamp)
-                    step = step_nom * (1.0 + integ + e * gain_p)
-                    if trace:
-                        history.append((j, e, integ, step))
+                    # Skip the update that straddles a seed's move and restart the integrator,
+                    # because the pull-in on the unique word can leave it near its clamp.
+                    if moved_from is not None and last_on_time is not None \
+                            and last_on_time < moved_from <= j:
+                        integ = 0.0
+                        step = step_nom
+                    else:
+                        a = y[j]
+                        b = y[j - 2]
+                        mid = y[j - 1]
+                        e = (a.real - b.real) * mid.real + (a.imag - b.imag) * mid.imag
+                        integ = min(max(integ + e * gain_i, -clamp), clamp)
+                        step = step_nom * (1.0 + integ + e * gain_p)
+                        if trace:
+                            history.append((j, e, integ, step))
+                    last_on_time = j
 
                 # detector
                 if armed and j >= gate_until and j >= 2 * 63:
@@ -304,10 +320,17 @@ class ChannelReceiver:
                         self.metrics.append(pending[0])
 
                 # apply the seeds and process the burst
+                # Add back the loop's pull-in since the window's centre, which the detector's
+                # fraction does not see, limited to a quarter symbol.
                 if seed_at is not None and j >= seed_at:
                     burst = results[-1]
-                    parity = burst.uw_index & 1
-                    t += burst.fraction * 2.0 * 2.0 ** 32 / step_nom
+                    centre = burst.uw_index - 63
+                    pull = (i - centre) * period_nom - (times[i] - times[centre])
+                    pull = min(max(pull, -0.5 * period_nom), 0.5 * period_nom)
+                    t += burst.fraction * 2.0 * period_nom + pull
+                    burst.pull = pull / (2.0 * period_nom)
+                    next_parity = burst.uw_index & 1
+                    moved_from = i + 1
                     seed_at = None
                     burst.seeded_at = j
 
