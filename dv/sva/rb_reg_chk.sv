@@ -2,7 +2,7 @@
 module rb_reg_chk #(
     parameter int PORTS = 9,
     parameter int QUEUE_DEPTH = 32,
-    parameter int HELD_W = 24,
+    parameter int EVENT_W = 26,
     // longest run of clocks with a statistics event waiting, see the design guide
     parameter int BUSY_LIMIT = 1024
 ) (
@@ -20,12 +20,13 @@ module rb_reg_chk #(
     // statistics events and their queues
     input logic [       PORTS-1:0] st_valid,
     input logic [    PORTS*16-1:0] st_inc,
-    input logic [       PORTS-1:0] port_full,
-    input logic [PORTS*HELD_W-1:0] port_held,
-    input logic [             5:0] queue_count,
-    input logic [      HELD_W-1:0] queue_held,
-    input logic                    inc_valid,
-    input logic                    inc_take,
+    input logic [        PORTS-1:0] port_full,
+    input logic [        PORTS-1:0] port_pop,
+    input logic [PORTS*EVENT_W-1:0] port_event,
+    input logic [              5:0] queue_count,
+    input logic                     inc_valid,
+    input logic                     inc_take,
+    input logic [             15:0] inc_amount,
     input logic                    read_inc,
     input logic [            15:0] read_amount,
     input logic                    update_inc,
@@ -47,6 +48,10 @@ module rb_reg_chk #(
   longint events_done;
   longint pending;
   longint arriving;
+  longint port_held[PORTS];
+  longint queue_held;
+  longint granted;
+  logic   delivered;
   int     busy_run;
 
   // sum the increments posted at the ports and those written
@@ -67,11 +72,38 @@ module rb_reg_chk #(
     end
   end
 
+  // track the amounts held in each port and in the queue
+  always_comb begin
+    granted = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_pop[p]) granted += longint'(port_event[p*EVENT_W+:16]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (port_held[p]) port_held[p] <= 0;
+      queue_held <= 0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        port_held[p] <= port_held[p] + (st_valid[p] ? longint'(st_inc[p*16+:16]) : 0) -
+            (port_pop[p] ? longint'(port_event[p*EVENT_W+:16]) : 0);
+      end
+      queue_held <= queue_held + granted - (inc_take ? longint'(inc_amount) : 0);
+    end
+  end
+
   // increments held between the ports and the counter write
   always_comb begin
-    pending = longint'(queue_held) + (read_inc ? longint'(read_amount) : 0) +
+    pending = queue_held + (read_inc ? longint'(read_amount) : 0) +
         (update_inc ? longint'(update_amount) : 0);
-    for (int p = 0; p < PORTS; p++) pending += longint'(port_held[p*HELD_W+:HELD_W]);
+    for (int p = 0; p < PORTS; p++) pending += port_held[p];
+  end
+
+  // nothing held in a port or in the queue
+  always_comb begin
+    delivered = queue_held == 0;
+    for (int p = 0; p < PORTS; p++) if (port_held[p] != 0) delivered = 1'b0;
   end
 
   // count the clocks since the ports and the queue were last empty
@@ -93,6 +125,12 @@ module rb_reg_chk #(
   // most once in 2,048 clocks.
   property p_busy_bound;
     @(posedge clk) disable iff (!rst_n) busy_run <= BUSY_LIMIT;
+  endproperty
+
+  // Ports and queue that show no event hold no amount, so a sum or FIFO entry that was
+  // overwritten or dropped inside a port is found at the next idle clock.
+  property p_idle_empty;
+    @(posedge clk) disable iff (!rst_n) idle |-> delivered;
   endproperty
 
   property p_port_room;
@@ -172,6 +210,10 @@ module rb_reg_chk #(
   assert property (p_events)
   else
     $error("statistics increments: %0d in, %0d counted, %0d held", events_in, events_done, pending);
+
+  a_idle_empty :
+  assert property (p_idle_empty)
+  else $error("statistics ports and queue idle with %0d of increments held", pending);
 
   a_port_room :
   assert property (p_port_room)

@@ -40,15 +40,13 @@ module rb_reg_evq #(
   localparam [PORT_W:0] PORT_COUNT = PORTS;
   localparam IDS = 1 << RB_ST_ID_W;
   localparam SLOTS = RB_NUM_CH * IDS;
-  localparam HELD_W = 24;
 
   // Each port holds its events in a small FIFO, or in one sum per channel
   // and counter where a burst of events can outrun the FIFO.
   wire [        PORTS-1:0] port_valid;
-  // port_full and port_held are read by the bound checker only
+  // port_full is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        PORTS-1:0] port_full;
-  wire [ PORTS*HELD_W-1:0] port_held;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        PORTS-1:0] port_pop;
   wire [PORTS*EVENT_W-1:0] port_event;
@@ -190,24 +188,6 @@ module rb_reg_evq #(
         assign port_waiting[p] = port_valid[p] || pick_found;
         assign port_full[p] = |overflow;
       end
-
-      // Track the amount that the port holds. Synthesis removes it, because
-      // only the bound checker reads it.
-      reg [HELD_W-1:0] held_q;
-      wire [HELD_W-1:0] held_in = st_valid_i[p] ?
-          {{(HELD_W - RB_ST_INC_W) {1'b0}}, in_inc} : {HELD_W{1'b0}};
-      wire [HELD_W-1:0] held_out = port_pop[p] ?
-          {{(HELD_W - RB_ST_INC_W) {1'b0}}, port_event[p*EVENT_W+:RB_ST_INC_W]} : {HELD_W{1'b0}};
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          held_q <= {HELD_W{1'b0}};
-        end else begin
-          held_q <= held_q + held_in - held_out;
-        end
-      end
-
-      assign port_held[p*HELD_W+:HELD_W] = held_q;
     end
   endgenerate
 
@@ -321,24 +301,6 @@ module rb_reg_evq #(
     end
     if (grant1) begin
       queue_q[write_second] <= second_entry;
-    end
-  end
-
-  // amount in the queue, read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [HELD_W-1:0] queue_held_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [HELD_W-1:0] queue_in = (grant0 ? {{(HELD_W - RB_ST_INC_W) {1'b0}}, first_entry[RB_ST_INC_W-1:0]} :
-      {HELD_W{1'b0}}) + (grant1 ? {{(HELD_W - RB_ST_INC_W) {1'b0}}, second_entry[RB_ST_INC_W-1:0]} :
-      {HELD_W{1'b0}});
-  wire [HELD_W-1:0] queue_out = inc_take_i ? {{(HELD_W - RB_ST_INC_W) {1'b0}}, inc_amount_o} :
-      {HELD_W{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_held_q <= {HELD_W{1'b0}};
-    end else begin
-      queue_held_q <= queue_held_q + queue_in - queue_out;
     end
   end
 
