@@ -26,6 +26,8 @@ BURST_LINE = re.compile(r"^# burst ch (\d+) seq (\d+) count (\d+) rate (\d+) spa
                         r"phase \S+ deg timing (\S+) first (\S+) last (\S+)")
 SUMMARY_LINE = re.compile(r"^tb: errors: testbench (\d+), lanes (\d+) and (\d+), APB (\d+), memory (\d+), "
                           r"ring checker (\d+)")
+KIND_LINE = re.compile(r"^ring: (\d+) failed checks of (\S+)$")
+FIELD_ERROR_LINE = re.compile(r"^ERROR: ring: channel \d+ burst \d+ index \d+: (\S+) expected ")
 FINAL_FAILED = "ERROR: tb: final.txt failed"
 RESET_TIM_LOOP = 0x000D1007
 RESET_CAR_LOOP = 0x08000801
@@ -93,49 +95,80 @@ def detected(reads, channels, path):
     return out
 
 
-def unexpected_errors(path, channels):
+def unexpected_errors(path, channels, allowed=()):
     """Testbench errors of a run other than the failed DETECTED reads of final.txt, which the
-    case writes so that the testbench prints every count. The error summary must show exactly
-    those reads and the one testbench error that final.txt failed."""
-    allowed = set(REG_ST_BASE + ST_STRIDE * c for c in channels)
+    case writes so that the testbench prints every count, and the ring checker's failed checks of
+    the allowed kinds. The error summary must show exactly those reads, the one testbench error
+    that final.txt failed, and ring checker errors that the counts by kind account for."""
+    allowed_reads = set(REG_ST_BASE + ST_STRIDE * c for c in channels)
     summary = None
     other = []
+    kinds = {}
     reads_failed = 0
     with open(path) as handle:
         for line in handle:
             m = SUMMARY_LINE.match(line)
             if m:
                 summary = [int(v) for v in m.groups()]
+            m = KIND_LINE.match(line)
+            if m:
+                kinds[m.group(2)] = kinds.get(m.group(2), 0) + int(m.group(1))
             if not line.startswith("ERROR:"):
                 continue
             m = APB_LINE.match(line)
-            if m and int(m.group(1), 16) in allowed:
+            if m and int(m.group(1), 16) in allowed_reads:
                 reads_failed += 1
-            elif line.strip() != FINAL_FAILED:
+            elif line.strip() == FINAL_FAILED:
+                continue
+            elif line.startswith("ERROR: ring: ") and kind_of(line) in allowed:
+                continue
+            else:
                 other.append(line.strip())
     if summary is None:
         raise RunError("%s has no error summary" % path)
     testbench, lane0, lane1, apb, memory, ring = summary
-    if reads_failed != len(allowed) or apb != reads_failed or testbench != 1 or lane0 or lane1 \
-            or memory or ring:
+    if reads_failed != len(allowed_reads) or apb != reads_failed or testbench != 1 or lane0 or lane1 \
+            or memory or ring != sum(kinds.values()):
         if not other:
             other.append("error summary: testbench %d, lanes %d and %d, APB %d, memory %d, ring "
-                         "checker %d, with %d DETECTED reads of %d channels"
-                         % (testbench, lane0, lane1, apb, memory, ring, reads_failed, len(allowed)))
+                         "checker %d (%d by kind), with %d DETECTED reads of %d channels"
+                         % (testbench, lane0, lane1, apb, memory, ring, sum(kinds.values()),
+                            reads_failed, len(allowed_reads)))
     return other
 
 
-def show_unexpected(name, lines):
+def kind_of(line):
+    """Kind of a ring checker error line: the field of a failed field check, otherwise other."""
+    m = FIELD_ERROR_LINE.match(line)
+    return m.group(1) if m else "other"
+
+
+def show_unexpected(name, lines, allowed=()):
+    besides = "the DETECTED reads" + "".join(" and %s checks" % k for k in allowed)
     if not lines:
-        print("  %s: no testbench error besides the DETECTED reads" % name)
+        print("  %s: no testbench error besides %s" % (name, besides))
         return
     kinds = {}
     for line in lines:
         kind = re.sub(r"\d+", "N", line)[:90]
         kinds[kind] = kinds.get(kind, 0) + 1
-    print("  %s: %d testbench errors besides the DETECTED reads:" % (name, len(lines)))
+    print("  %s: %d testbench errors besides %s:" % (name, len(lines), besides))
     for kind, count in sorted(kinds.items(), key=lambda x: -x[1])[:8]:
         print("    %5d x %s" % (count, kind))
+
+
+def clean_run(case_dir, log, allowed):
+    """Show a run's unexpected testbench errors and tell whether it has none."""
+    channels = set(b["channel"] for b in bursts_of(case_dir))
+    other = unexpected_errors(log, channels, allowed)
+    show_unexpected(os.path.basename(case_dir), other, allowed)
+    return not other
+
+
+def error_verdict(target, clean):
+    if not clean:
+        print("%s: FAIL, testbench errors besides the DETECTED reads and the allowed checks" % target)
+    return clean
 
 
 def show_errors(errors):
@@ -163,9 +196,9 @@ def crossing(points, target):
 # message error rate ---------------------------------------------------------
 
 def mer(args):
-    pairs = list(zip(args.files[0::2], args.files[1::2]))
     points = []
-    for case, log in pairs:
+    clean = True
+    for case, case_dir, log in zip(args.files[0::3], args.files[1::3], args.files[2::3]):
         with open(case) as handle:
             spec = json.load(handle)
         ebn0 = float(spec["esn0_db"]) - 10 * math.log10(0.5)
@@ -177,17 +210,19 @@ def mer(args):
               "%d records, %d unmatched, seed %d, %s"
               % (ebn0, spec["esn0_db"], rate, missing, expected, records, unmatched, spec["seed"], log))
         show_errors(errors)
+        clean &= clean_run(case_dir, log, args.allow)
     points.sort()
     point = crossing(points, 0.01)
     if point is None:
         print("perf-mer: 1%% MER not bracketed by the sweep (%s), target within %.2f dB of %.2f dB: MISS"
               % (", ".join("%.2f dB %.4f" % p for p in points), args.target, args.baseline))
+        error_verdict("perf-mer", clean)
         return 1
     diff = point - args.baseline
     verdict = "PASS" if diff <= args.target else "MISS"
     print("perf-mer: Eb/N0 at 1%% MER %.2f dB, floating-point %.2f dB, difference %.2f dB, "
           "target <= %.2f dB: %s" % (point, args.baseline, diff, args.target, verdict))
-    return 0 if verdict == "PASS" else 1
+    return 0 if error_verdict("perf-mer", clean) and verdict == "PASS" else 1
 
 
 # detection ------------------------------------------------------------------
@@ -290,6 +325,7 @@ def freq(args):
     pairs = list(zip(args.files[0::2], args.files[1::2]))
     rtl_errors, model_errors = [], []
     total = 0
+    clean = True
     for case_dir, log in pairs:
         bursts = bursts_of(case_dir)
         channels = sorted(set(b["channel"] for b in bursts))
@@ -297,6 +333,7 @@ def freq(args):
             raise RunError("%s: frequency cases send on one channel" % case_dir)
         channel = channels[0]
         read_log(log)
+        clean &= clean_run(case_dir, log, args.allow)
 
         # match records and model declarations to the bursts sent, by time
         rtl = {}
@@ -333,7 +370,7 @@ def freq(args):
     print("perf-freq: coarse frequency error mean %+.4f%%, rms %.4f%% of the symbol rate, floating-point "
           "rms %.4f%%, ratio %.2f, target rms within +%d%% of floating-point: %s"
           % (rtl_mean, rtl_rms, model_rms, ratio, args.margin, verdict))
-    return 0 if verdict == "PASS" else 1
+    return 0 if error_verdict("perf-freq", clean) and verdict == "PASS" else 1
 
 
 # SNR estimate ----------------------------------------------------------------
@@ -356,10 +393,12 @@ def snr_fields(log):
 
 def snr(args):
     ok = True
-    for case, log in zip(args.files[0::2], args.files[1::2]):
+    clean = True
+    for case, case_dir, log in zip(args.files[0::3], args.files[1::3], args.files[2::3]):
         with open(case) as handle:
             spec = json.load(handle)
         read_log(log)
+        clean &= clean_run(case_dir, log, args.allow)
         rows = snr_fields(log)
         name = os.path.splitext(os.path.basename(case))[0]
         if len(rows) < args.minimum:
@@ -395,7 +434,7 @@ def snr(args):
               "worst %+.2f dB, target mean within %.2f dB: %s"
               % (true_db, len(paired), np.mean(diff), np.std(diff), diff[np.argmax(np.abs(diff))],
                  args.target, verdict))
-    return 0 if ok else 1
+    return 0 if error_verdict("perf-snr", clean) and ok else 1
 
 
 # false bursts ---------------------------------------------------------------
@@ -450,7 +489,7 @@ def false_bursts(args):
 
 def idle(args):
     bursts = bursts_of(args.case_dir)
-    ring, reads_, errors = read_log(args.log)
+    ring, reads_, _ = read_log(args.log)
     channels = sorted(set(b["channel"] for b in bursts))
     counts = detected(reads_, channels, args.log)
     for c in channels:
@@ -458,12 +497,12 @@ def idle(args):
         print("  channel %d: %.1f ms of noise before the first burst, bursts at %s ppm, DETECTED %d of %d"
               % (c, own[0]["first"] / chm.FS * 1e3, " ".join("%+.0f" % b["ppm"] for b in own),
                  counts[c], len(own)))
-    show_errors({k: v for k, v in errors.items() if "APB read" not in k})
+    clean = clean_run(args.case_dir, args.log, args.allow)
     records, matched, unmatched, missing, expected = ring
     verdict = "PASS" if missing == 0 else "MISS"
     print("perf-idle: %d of %d messages decoded after the idle noise, %d records, target all: %s"
           % (expected - missing, expected, records, verdict))
-    return 0 if verdict == "PASS" else 1
+    return 0 if error_verdict("perf-idle", clean) and verdict == "PASS" else 1
 
 
 # loop jitter ----------------------------------------------------------------
@@ -530,6 +569,7 @@ def read_probe(folder, kind):
 def jitter(args):
     bursts = bursts_of(args.case_dir)
     read_log(args.log)
+    clean = clean_run(args.case_dir, args.log, args.allow)
     tim = read_probe(args.probe, "tim")
     car = read_probe(args.probe, "car")
     skip = args.skip
@@ -616,21 +656,25 @@ def jitter(args):
         unit = "symbol" if name == "timing" else "rad"
         print("perf-jitter: %s jitter %.4f %s rms, linear theory %.4f, ratio %.2f, target within %d%%: %s"
               % (name, measured, unit, theory, ratio, args.margin, verdict))
-    return 0 if ok else 1
+    return 0 if error_verdict("perf-jitter", clean) and ok else 1
 
 
 def main():
     parser = argparse.ArgumentParser(description="receiver performance figures")
     sub = parser.add_subparsers(dest="command", required=True)
+    allow = {"action": "append", "default": [], "metavar": "KIND",
+             "help": "ring checker field whose failed checks the run expects"}
     p = sub.add_parser("mer")
     p.add_argument("--baseline", type=float, required=True)
     p.add_argument("--target", type=float, required=True)
-    p.add_argument("files", nargs="+", help="case description and log, in pairs")
+    p.add_argument("--allow", **allow)
+    p.add_argument("files", nargs="+", help="case description, case folder and log, in threes")
     p = sub.add_parser("detect")
     p.add_argument("--target", type=float, required=True)
     p.add_argument("files", nargs="+", help="case folder and log, in pairs")
     p = sub.add_parser("freq")
     p.add_argument("--margin", type=float, required=True)
+    p.add_argument("--allow", **allow)
     p.add_argument("--minimum", type=int, default=100, help="fewest bursts compared")
     p.add_argument("files", nargs="+", help="case folder and log, in pairs")
     p = sub.add_parser("snr")
@@ -638,19 +682,22 @@ def main():
     p.add_argument("--saturation", type=lambda v: int(v, 0), required=True,
                    help="SNR field of a noiseless burst")
     p.add_argument("--minimum", type=int, default=20, help="fewest bursts a point")
-    p.add_argument("files", nargs="+", help="case description and log, in pairs")
+    p.add_argument("--allow", **allow)
+    p.add_argument("files", nargs="+", help="case description, case folder and log, in threes")
     p = sub.add_parser("false")
     p.add_argument("--target", type=int, required=True, help="most false bursts in the span")
     p.add_argument("--span", type=float, required=True, help="channel-milliseconds of the target")
     p.add_argument("case_dir")
     p.add_argument("log")
     p = sub.add_parser("idle")
+    p.add_argument("--allow", **allow)
     p.add_argument("case_dir")
     p.add_argument("log")
     p = sub.add_parser("jitter")
     p.add_argument("--margin", type=float, required=True)
     p.add_argument("--skip", type=int, default=1000, help="symbols left out after the header")
     p.add_argument("--seed", type=int, default=1)
+    p.add_argument("--allow", **allow)
     p.add_argument("case_dir")
     p.add_argument("log")
     p.add_argument("probe")
