@@ -53,12 +53,11 @@ def bursts_of(case_dir):
 
 
 def read_log(path):
-    """Ring summary, DETECTED reads and error lines of a finished run."""
+    """Ring summary and DETECTED reads of a finished run."""
     if not os.path.exists(path):
         raise RunError("%s is missing: the run did not finish" % path)
     ring = None
     reads = {}
-    errors = {}
     finished = False
     status = None
     with open(path) as handle:
@@ -73,16 +72,13 @@ def read_log(path):
             if ("Assertion failed" in line or "%Error" in line) and "finish_run" not in line \
                     and "$stop" not in line:
                 raise RunError("%s: %s" % (path, line.strip()))
-            if line.startswith("ERROR:"):
-                kind = re.sub(r"\d+", "N", line.strip())[:90]
-                errors[kind] = errors.get(kind, 0) + 1
             if re.match(r"^tb: \d+ writes issued", line):
                 finished = True
             if line.startswith("exit "):
                 status = int(line.split()[1])
     if status in (None, 124) or not finished or ring is None:
         raise RunError("%s: the run did not finish (exit %s)" % (path, status))
-    return ring, reads, errors
+    return ring, reads
 
 
 def detected(reads, channels, path):
@@ -171,11 +167,6 @@ def error_verdict(target, clean):
     return clean
 
 
-def show_errors(errors):
-    for kind, count in sorted(errors.items(), key=lambda x: -x[1])[:6]:
-        print("    %5d x %s" % (count, kind))
-
-
 def lower_bound(k, n, confidence=0.95):
     """One-sided Clopper-Pearson lower bound of a proportion."""
     if k == 0:
@@ -202,14 +193,13 @@ def mer(args):
         with open(case) as handle:
             spec = json.load(handle)
         ebn0 = float(spec["esn0_db"]) - 10 * math.log10(0.5)
-        ring, _, errors = read_log(log)
+        ring, _ = read_log(log)
         records, matched, unmatched, missing, expected = ring
         rate = missing / expected
         points.append((ebn0, rate))
         print("  Eb/N0 %.2f dB (Es/N0 %.2f dB): MER %.4f (%d of %d messages wrong or missing), "
               "%d records, %d unmatched, seed %d, %s"
               % (ebn0, spec["esn0_db"], rate, missing, expected, records, unmatched, spec["seed"], log))
-        show_errors(errors)
         clean &= clean_run(case_dir, log, args.allow)
     points.sort()
     point = crossing(points, 0.01)
@@ -238,7 +228,7 @@ def detect(args):
         bursts = bursts_of(case_dir)
         if any(b["count"] != 1 for b in bursts):
             raise RunError("%s: detection cases send one-message bursts" % case_dir)
-        ring, reads_, _ = read_log(log)
+        ring, reads_ = read_log(log)
         per_channel = {}
         for b in bursts:
             per_channel[b["channel"]] = per_channel.get(b["channel"], 0) + 1
@@ -460,7 +450,7 @@ def false_bursts(args):
     takes the measured rate, and the 95% upper bound of the rate is printed beside it."""
     bursts = bursts_of(args.case_dir)
     channels = sorted(set(b["channel"] for b in bursts))
-    _, reads_, _ = read_log(args.log)
+    _, reads_ = read_log(args.log)
     counts = detected(reads_, channels, args.log)
     samples = channel_samples(args.case_dir)
     millis = sum(samples[c] for c in channels) / chm.FS * 1e3
@@ -489,7 +479,7 @@ def false_bursts(args):
 
 def idle(args):
     bursts = bursts_of(args.case_dir)
-    ring, reads_, _ = read_log(args.log)
+    ring, reads_ = read_log(args.log)
     channels = sorted(set(b["channel"] for b in bursts))
     counts = detected(reads_, channels, args.log)
     for c in channels:
