@@ -379,7 +379,8 @@ coverage:
 
 # Prove the decoder scheduler and the records unit at small sizes, and reach their cover points.
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+# The scheduler's prove and bound tasks took 684 s and 710 s side by side at a load of about 17.
+FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 4
 
 # Each proof runs as one sby task, FORMAL_JOBS at a time. Only a PASS counts: a failed,
