@@ -167,7 +167,7 @@ module rb_ldpc_apb_master
     end
   endtask
 
-  // Run one operation given as words: W, WE, R or RE; returns 0 for anything else.
+  // Run one operation given as words: W, WE, R, RE or P; returns 0 for anything else.
   task automatic run_op(input string words[$], output bit parsed);
     wide_t address;
     bit [31:0] first;
@@ -187,6 +187,9 @@ module rb_ldpc_apb_master
     end else if (words[0] == "RE" && words.size() == 2) begin
       parsed = 1;
       check_error(address[13:0]);
+    end else if (words[0] == "P" && words.size() == 4) begin
+      parsed = parse_word(words[2], first) && parse_word(words[3], second);
+      if (parsed) poll(address[13:0], first, second);
     end
   endtask
 

@@ -12,8 +12,8 @@ module rb_ldpc_axis_src
 );
 
   // in.txt, one entry per beat
-  bit                  beat_last        [$];
-  bit          [127:0] beat_data        [$];
+  bit                  beat_last                    [$];
+  bit          [127:0] beat_data                    [$];
 
   int unsigned         random_state = 1;
   int                  idle_percent = 0;
@@ -27,6 +27,9 @@ module rb_ldpc_axis_src
   // With +schedule_ps, header p is not offered before p times that period from the start of play.
   longint              schedule_ps = 0;
   longint              play_start = 0;
+
+  // Header beat header_limit and later are not offered; the testbench raises the limit.
+  int                  header_limit = 32'h7FFF_FFFF;
 
   initial begin
     void'($value$plusargs("schedule_ps=%d", schedule_ps));
@@ -92,6 +95,11 @@ module rb_ldpc_axis_src
         tvalid <= 1'b0;
         @(posedge clk);
       end
+      while (header && packets_sent >= header_limit && !stop_request) begin
+        tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      if (stop_request) break;
       tvalid <= 1'b1;
       tdata  <= beat_data[n];
       tlast  <= beat_last[n];

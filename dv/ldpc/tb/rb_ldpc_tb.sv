@@ -53,9 +53,22 @@ module rb_ldpc_tb;
   bit          finished = 0;
   int          reset_edges = 0;
 
+  // traffic.txt, one operation a line
+  string       traffic_trigger      [$];
+  longint      traffic_count        [$];
+  string       traffic_text         [$];
+  int          traffic_done = 0;
+
+  // headers accepted and not yet answered by a status beat
+  localparam int QueueDepth = 8;
+  bit in_first = 1;
+  bit out_first = 1;
+  int outstanding = 0;
+  int outstanding_peak = 0;
+
   rb_ldpc #(
       .CORES      (2),
-      .QUEUE_DEPTH(8)
+      .QUEUE_DEPTH(QueueDepth)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -203,6 +216,28 @@ module rb_ldpc_tb;
     end
   end
 
+  // Count outstanding headers; the order queue bounds them.
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      in_first = 1;
+      out_first = 1;
+      outstanding = 0;
+    end else begin
+      if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) begin
+        if (in_first) outstanding++;
+        in_first = s_axis_tlast;
+      end
+      if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
+        if (out_first) outstanding--;
+        out_first = m_axis_tlast;
+      end
+      if (outstanding > outstanding_peak) outstanding_peak = outstanding;
+      if (outstanding > QueueDepth || outstanding < 0) begin
+        fail($sformatf("%0d headers outstanding, order queue %0d", outstanding, QueueDepth));
+      end
+    end
+  end
+
   // Stop a hung run or one past the error limit, and report progress.
   always @(posedge clk) begin
     if (watchdog_clocks > 0 && cycle >= watchdog_clocks) begin
@@ -246,8 +281,21 @@ module rb_ldpc_tb;
       else if (pick == 2) u_apb.check(LDPC_REG_PROF_BUSY, 32'h0, 32'h0);
       else if (entries.size() > 0) begin
         bit [13:0] address;
+        bit [31:0] data;
+        bit error;
+
+        // Compare after the read, because traffic.txt may rewrite the entry while this read waits.
         address = entries[roll(entries.size())];
-        u_apb.check(address, u_apb.table_written[address] & TableFields, TableFields);
+        u_apb.transfer(1'b0, address, 32'h0, data, error);
+        if (error || ((data ^ u_apb.table_written[address]) & TableFields) != 0) begin
+          fail($sformatf(
+               "table read 0x%04h gave 0x%08h pslverr %b, written 0x%08h",
+               address,
+               data,
+               error,
+               u_apb.table_written[address]
+               ));
+        end
       end
       reads_done++;
     end
@@ -296,6 +344,75 @@ module rb_ldpc_tb;
     join
   endtask
 
+  // Read traffic.txt if the case has one: <trigger> <count> <operation>.
+  task automatic load_traffic(input string path, output bit ok);
+    case_line_t lines[$];
+    string words[$];
+    int fd;
+    ok = 1;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    $fclose(fd);
+    ok = read_case_file(path, lines);
+    if (!ok) tb_errors++;
+    foreach (lines[n]) begin
+      longint count;
+      bit good;
+      split_words(lines[n].text, words);
+      good = words.size() >= 3 && parse_range(words[1], 0, 64'd1 << 30, count) &&
+          (words[0] == "header" || words[0] == "status" || words[0] == "clock");
+      if (good && words[2] == "HOLD") good = words.size() == 4;
+      if (!good) begin
+        fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
+        ok = 0;
+        break;
+      end
+      traffic_trigger.push_back(words[0]);
+      traffic_count.push_back(count);
+      traffic_text.push_back(lines[n].text);
+    end
+    $display("tb: %0d traffic operations from %s", traffic_trigger.size(), path);
+  endtask
+
+  // Hold the input at the next header that an operation waits for.
+  function automatic void limit_headers(input int from);
+    u_src.header_limit = 32'h7FFF_FFFF;
+    for (int n = traffic_trigger.size() - 1; n >= from; n--) begin
+      if (traffic_trigger[n] == "header") u_src.header_limit = int'(traffic_count[n]);
+    end
+  endfunction
+
+  // Run traffic.txt: each operation after the previous one, once its trigger is met.
+  task automatic run_traffic();
+    string words[$];
+    while (!u_src.playing) @(posedge clk);
+    for (int n = 0; n < traffic_trigger.size(); n++) begin
+      bit parsed;
+      limit_headers(n);
+      if (traffic_trigger[n] == "header") begin
+        while (longint'(u_src.packets_sent) < traffic_count[n]) @(posedge clk);
+      end else if (traffic_trigger[n] == "status") begin
+        while (longint'(u_sink.packets_checked) < traffic_count[n]) @(posedge clk);
+      end else begin
+        for (longint clock = 0; clock < traffic_count[n]; clock++) @(posedge clk);
+      end
+      split_words(traffic_text[n], words);
+      words = words[2:$];
+      if (words[0] == "HOLD") begin
+        longint clocks;
+        parsed = parse_range(words[1], 0, 64'd1 << 40, clocks);
+        u_sink.hold_from = u_sink.clock;
+        u_sink.hold_clocks = clocks;
+      end else begin
+        u_apb.run_op(words, parsed);
+      end
+      if (!parsed) fail($sformatf("traffic operation cannot be run: %s", traffic_text[n]));
+      $display("tb: clock %0d, traffic: %s", cycle, traffic_text[n]);
+      traffic_done++;
+    end
+    u_src.header_limit = 32'h7FFF_FFFF;
+  endtask
+
   // Release reset between clock edges and start the register setup in the first clock.
   task automatic release_and_set_up();
     bit ok;
@@ -334,6 +451,8 @@ module rb_ldpc_tb;
     u_src.load({case_dir, "/in.txt"}, ok);
     all_ok &= ok;
     u_sink.load({case_dir, "/out.txt"}, ok);
+    all_ok &= ok;
+    load_traffic({case_dir, "/traffic.txt"}, ok);
     all_ok &= ok;
     if (!all_ok) begin
       fail("the case cannot be loaded");
@@ -384,9 +503,11 @@ module rb_ldpc_tb;
     u_sink.hold_from = u_sink.clock;
     u_sink.enabled   = 1;
     first_clear_done = 0;
+    limit_headers(0);
     fork
       clear_with_first_header();
       read_in_traffic();
+      run_traffic();
       begin
         while (!u_sink.done()) @(posedge clk);
         stop_reads();
@@ -394,6 +515,8 @@ module rb_ldpc_tb;
     join
     $display("tb: last output beat checked at clock %0d, %0d register reads in traffic", cycle,
              reads_done);
+    $display("tb: %0d of %0d traffic operations run, at most %0d headers outstanding",
+             traffic_done, traffic_trigger.size(), outstanding_peak);
 
     // Wait for an idle pool, then run the final checks.
     u_apb.poll(LDPC_REG_STATUS, 32'h1 << LDPC_STATUS_IDLE, 32'h1 << LDPC_STATUS_IDLE);
