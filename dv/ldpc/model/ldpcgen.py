@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # LDPC case generator
 
+import copy
 import json
 import math
 import os
@@ -25,11 +26,12 @@ REG_STAT_PARITY_FAIL = 0x0028
 REG_STAT_FORMAT_ERR = 0x002C
 REG_STAT_TABLE_ERR = 0x0030
 REG_STAT_ITER_SUM = 0x0034
+REG_STAT_CLEAR = 0x0038
 ID_VALUE = 0x4C440001
 STATUS_IDLE = 0x1
 IRQ_ALL = 0x7
 ALL = 0xFFFFFFFF
-TB_KEYS = ("out_busy", "in_idle", "watchdog")
+TB_KEYS = ("out_busy", "in_idle", "watchdog", "out_hold")
 
 
 class CaseError(Exception):
@@ -142,9 +144,9 @@ def make_llrs(profile, spec, rng, sources):
         return np.asarray(spec["values"], dtype=np.int64)
     if code.table_error:
         return rng.integers(-40, 41, code.n)
-    if profile.number not in sources:
-        sources[profile.number] = ldpccode.CodewordSource(code)
-    word = sources[profile.number].random(rng)
+    if code not in sources:
+        sources[code] = ldpccode.CodewordSource(code)
+    word = sources[code].random(rng)
     if not code.check(word):
         raise CaseError("codeword of profile %d fails H c = 0" % profile.number)
     if kind == "noiseless":
@@ -171,10 +173,12 @@ class Decoded:
         self.spec = spec
 
 
-def decode_all(profiles, items, rng):
+def decode_all(profiles, items, rng, before=None):
     sources = {}
     decoded = []
-    for spec in items:
+    for index, spec in enumerate(items):
+        if before:
+            before(index)
         profile = profiles[spec["profile"]]
         llr = make_llrs(profile, spec, rng, sources)
         result = bittrue.decode(profile.code, llr, profile.iterations, profile.early_stop,
@@ -336,17 +340,23 @@ def program_profiles(profiles):
     return ops
 
 
+def write_op(out, op):
+    if op[0] == "W" or op[0] == "WE":
+        out.write("%s %04x %08x\n" % op)
+    elif op[0] == "R" or op[0] == "P":
+        out.write("%s %04x %08x %08x\n" % op)
+    elif op[0] == "RE":
+        out.write("RE %04x\n" % op[1])
+    elif op[0] == "HOLD":
+        out.write("HOLD %d\n" % op[1])
+    else:
+        raise CaseError("unknown APB operation %r" % (op,))
+
+
 def write_ops(path, ops):
     with open(path, "w") as out:
         for op in ops:
-            if op[0] == "W" or op[0] == "WE":
-                out.write("%s %04x %08x\n" % op)
-            elif op[0] == "R":
-                out.write("R %04x %08x %08x\n" % op[1:])
-            elif op[0] == "RE":
-                out.write("RE %04x\n" % op[1])
-            else:
-                raise CaseError("unknown APB operation %r" % (op,))
+            write_op(out, op)
 
 
 def refusals(profiles):
@@ -360,6 +370,127 @@ def refusals(profiles):
             ("R", prof_reg(number, 4), profile.dec_word, ALL),
             ("R", table_reg(number, 0), first, ALL),
             ("R", prof_reg(number, 8), 1, ALL)]
+
+
+# APB operations in traffic
+
+TRIGGERS = ("header", "status", "clock")
+
+
+def profile_of(address):
+    """Profile and register offset of a profile register or table entry, else None."""
+    if 0x0100 <= address < 0x0180 and address % 0x10 < 0xC:
+        return (address - 0x0100) // 0x10, address % 0x10
+    if 0x2000 <= address < 0x4000:
+        return (address - 0x2000) // 0x400, "table"
+    return None
+
+
+class Traffic:
+    """Operations of the case's traffic list and their effect on the profiles.
+
+    An operation triggered at header N takes effect exactly before packet N, because the
+    testbench holds header N until it has completed. Any other trigger is not tied to a packet,
+    so a profile it changes must not be named by a packet until the next header trigger.
+    """
+
+    def __init__(self, items, profiles, packet_count, rng):
+        self.profiles = profiles
+        self.lines = []
+        self.effects = {}
+        self.unsettled = []
+        header = 0
+        pending = []
+        for item in items:
+            trigger, count = item["at"]
+            if trigger not in TRIGGERS:
+                raise CaseError("unknown trigger %r" % trigger)
+            if trigger == "header":
+                if count < header or count > packet_count:
+                    raise CaseError("header triggers must rise and stay within the packets")
+                self.close(pending, header, count)
+                pending = []
+                header = count
+            ops, effect = self.expand(item, rng)
+            for index, op in enumerate(ops):
+                wait = 0 if trigger == "clock" and index > 0 else count
+                self.lines.append((trigger, wait, op))
+            if trigger == "header":
+                self.effects.setdefault(count, []).append(effect)
+            else:
+                pending.append(effect)
+        self.close(pending, header, packet_count)
+
+    def close(self, pending, start, end):
+        for effect in pending:
+            self.effects.setdefault(end, []).append(effect)
+            self.unsettled.append((start, end, effect[0]))
+
+    def expand(self, item, rng):
+        """APB lines of an item and its effect as (profiles touched, change)."""
+        if "op" in item:
+            op = (item["op"][0],) + tuple(int(v, 16) for v in item["op"][1:])
+            return [op], self.op_effect(op)
+        if "program" in item:
+            number = item["program"]
+            code = build_code(item["profile"]["table"], rng, "profile %d" % number)
+            spec = item["profile"]
+            profile = packets.Profile(number, code, spec.get("iter", 10), spec.get("et", 0),
+                                      spec.get("offset", 1))
+            profile.enabled = spec.get("enabled", True)
+            print("  traffic: profile %d rewritten to Z %d nb %d mb %d, %s"
+                  % (number, code.z, code.nb, code.mb,
+                     "table error: " + code.table_error if code.table_error else "legal"))
+            return program_profiles({number: profile}), ({number}, ("program", profile))
+        if "poll_idle" in item:
+            number = item["poll_idle"]
+            return [("P", REG_PROF_BUSY, 0, 1 << number)], (set(), None)
+        if "hold" in item:
+            return [("HOLD", item["hold"])], (set(), None)
+        raise CaseError("unknown traffic item %r" % item)
+
+    def op_effect(self, op):
+        kind, address = op[0], op[1]
+        if kind not in ("W", "WE", "R", "RE", "P"):
+            raise CaseError("unknown APB operation %r" % (op,))
+        if kind != "W":
+            return set(), None
+        if address in (REG_IRQ_STATUS, REG_STAT_CLEAR) or (address == REG_CTRL and op[2] != 1):
+            raise CaseError("the model does not follow a write to 0x%04x in traffic" % address)
+        place = profile_of(address)
+        if place is None:
+            return set(), None
+        if place[1] != 8:
+            raise CaseError("a profile is rewritten with a program item, not with single writes")
+        return {place[0]}, ("enable", place[0], op[2] & 1)
+
+    def before(self, index):
+        """Apply the effects due before packet index."""
+        for _, change in self.effects.get(index, []):
+            if change is None:
+                continue
+            if change[0] == "program":
+                number = change[1].number
+                if self.profiles[number].enabled:
+                    raise CaseError("profile %d rewritten while enabled" % number)
+                self.profiles[number] = change[1]
+            else:
+                profile = copy.copy(self.profiles[change[1]])
+                profile.enabled = bool(change[2])
+                self.profiles[change[1]] = profile
+
+    def check_packet(self, index, number):
+        for start, end, touched in self.unsettled:
+            if start <= index < end and number in touched:
+                raise CaseError("packet %d names profile %d while a change of it is unsettled"
+                                % (index, number))
+
+    def write(self, path):
+        with open(path, "w") as out:
+            out.write("# generated by dv/ldpc/model/ldpcgen.py\n")
+            for trigger, count, op in self.lines:
+                out.write("%s %d " % (trigger, count))
+                write_op(out, op)
 
 
 def packet_beats(profile, spec, llr, tag):
@@ -390,7 +521,19 @@ def write_top(description, outdir, rng):
     items = expand(description["packets"])
     if description.get("shuffle"):
         items = [items[i] for i in rng.permutation(len(items))]
-    decoded = decode_all(profiles, items, rng)
+    traffic = None
+    before = None
+    if description.get("traffic"):
+        if description.get("shuffle"):
+            raise CaseError("traffic triggers need the packets in their given order")
+        traffic = Traffic(description["traffic"], dict(profiles), len(items), rng)
+        before = traffic.before
+    current = traffic.profiles if traffic else profiles
+    decoded = decode_all(current, items, rng, before)
+    if traffic:
+        for index, item in enumerate(decoded):
+            traffic.check_packet(index, item.profile.number)
+        traffic.write(os.path.join(outdir, "traffic.txt"))
     check_requires(description, profiles, decoded)
 
     stream = []
@@ -466,6 +609,8 @@ def write_top(description, outdir, rng):
         out.write("out_busy %d\n" % settings.get("out_busy", 0))
         out.write("in_idle %d\n" % settings.get("in_idle", 0))
         out.write("watchdog %d\n" % watchdog)
+        if "out_hold" in settings:
+            out.write("out_hold %d\n" % settings["out_hold"])
     print("  %d input beats, %d output beats" % (len(stream), len(expected)))
     return len(decoded)
 
