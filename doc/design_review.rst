@@ -256,8 +256,13 @@ rb_ldpc verification document.
      - A profile is busy from the acceptance of its header beat to the departure of its status
        beat. The enable is sampled once at the header, and the profile's parameters are latched
        with the packet.
-     - The rewrite of one profile while its packets load and decode and others run, every
-       output checked against the model. Not built yet.
+     - The pool case ``ldpc_reconfig`` (``make ldpc_reconfig.ldpc-verilator`` and
+       ``make ldpc_reconfig.ldpc-sim``, also with a reset in traffic) disables profile 3 while
+       its packets load and decode and packets of two other profiles run, finds its writes
+       refused while it is enabled or busy, waits for it to go idle, rewrites it with another
+       Z, nb, mb and table and enables it again, with every output checked against the model.
+       ``ldpc_err_format`` disables a profile with packets in flight, and ``ldpc_table_stall``
+       writes the table of an idle profile while both cores decode.
    * - L5
      - nb = 32, mb = 2, Z = 64 is legal and gives k = 1,920 bits, but an output buffer slot held
        1,792 bits, so the last beat is lost or overwrites the other slot.

@@ -76,13 +76,15 @@ cores and an order queue of 8, and one model for each port.
      - role
    * - ``rb_ldpc_axis_src``
      - plays ``in.txt``: offers each beat in turn and holds it until ``s_axis_tready``, with an
-       idle clock before a share of the beats set by ``in_idle``
+       idle clock before a share of the beats set by ``in_idle``. It holds back a header beat
+       that an operation of ``traffic.txt`` waits for.
    * - ``rb_ldpc_axis_sink``
      - drives ``m_axis_tready`` low in a random share of clocks set by ``out_busy``, optionally
        holds it low for ``out_hold`` clocks from the start of the traffic, and checks every beat
        taken against ``out.txt``
    * - ``rb_ldpc_apb_master``
-     - runs ``apb.txt`` and ``final.txt`` with their ``pslverr`` expectations, and polls
+     - runs ``apb.txt``, ``traffic.txt`` and ``final.txt`` with their ``pslverr``
+       expectations, and polls
    * - ``rb_ldpc_tb_pkg``
      - case file reading and parsing
 
@@ -98,6 +100,14 @@ While packets flow, the APB master reads a register or a table entry every 1 to 
 ``ID`` (compared with its value), ``STATUS`` and ``PROF_BUSY`` (no ``pslverr``), and table entries
 that ``apb.txt`` wrote (compared in their fields). Table reads are always allowed and take a core's
 table port for a clock, which must change no output bit.
+
+If the case has a ``traffic.txt``, its operations run one after another while packets flow, each
+once its trigger is met. An operation triggered at header N runs before header beat N (counted
+from 0) is offered: the source holds that header until every operation triggered at it has
+completed, so packet N and later ones see their effect and earlier ones do not. This is what lets
+the model know the profile in force at each header. An operation triggered at status N runs once N
+output packets have been taken, and one triggered at clock N runs N clocks after the previous
+operation. ``HOLD N`` holds ``m_axis_tready`` low for N clocks from then on.
 
 After the last expected output beat has been checked the testbench polls ``STATUS.IDLE`` until it
 reads 1, runs ``final.txt``, reads ``IRQ_STATUS`` and ``IRQ_ENABLE`` and compares ``irq`` with the enabled
@@ -119,7 +129,10 @@ The testbench checks these rules of the interface specification:
   with ``pslverr`` returns 0;
 - ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low while ``rst_n`` is low,
   from its second clock edge on, and never unknown after the reset;
-- ``irq`` equals the OR of ``IRQ_STATUS & IRQ_ENABLE`` at the end of the run.
+- ``irq`` equals the OR of ``IRQ_STATUS & IRQ_ENABLE`` at the end of the run;
+- at most 8 headers (the order queue's depth) have been accepted whose status beat has not yet
+  left, so ``s_axis_tready`` stays low at a header while the queue is full. The largest count is
+  printed at the end of the run.
 
 With random initial values in Verilator, a synchronized reset that starts low has no falling edge
 in simulation, so the flops behind it take their reset at the first clock edge. The reset check
@@ -157,7 +170,11 @@ unless stated, and a line that starts with ``#`` is a comment.
    * - ``apb.txt``, ``final.txt``
      - ``W <addr> <data>`` and ``WE <addr> <data>``: a write without and with ``pslverr``.
        ``R <addr> <data> <mask>``: a read with ``(prdata & mask) == data``. ``RE <addr>``: a read
-       with ``pslverr``.
+       with ``pslverr``. ``P <addr> <data> <mask>``: reads until ``(prdata & mask) == data``.
+   * - ``traffic.txt`` (optional)
+     - ``<trigger> <count> <operation>``: an operation of ``apb.txt`` or ``HOLD <clocks>``, with
+       the trigger ``header``, ``status`` or ``clock`` and a decimal count. Header counts must
+       not fall from one line to the next.
    * - ``in.txt``
      - ``<tlast> <data>``: one input beat.
    * - ``out.txt``
@@ -230,11 +247,48 @@ every run. The testbench seed (``SEED``, default 1) sets the grants, gaps, reads
      - pool
      - ten reference packets at 10 iterations with 90% output backpressure, so that both cores
        hold finished codewords and the input waits
+   * - ``ldpc_err_format``
+     - pool
+     - a short, a long and a header-only packet, a packet of a table with a column twice in one
+       layer and one of a disabled profile, each followed by a packet that decodes, and a
+       reference profile disabled at a header while its two earlier packets load and decode
+       (``PROF_BUSY`` and ``PROF_CTRL`` read busy then). Its next packets, one of them long, end
+       with code 3, and a short packet of the bad table ends with code 1
+   * - ``ldpc_reconfig``
+     - pool
+     - profile 3 (Z = 16, nb = 12, mb = 6) is disabled at a header while its packets load and
+       decode and packets of two other profiles run. Writes to its ``PROF_CFG``, ``PROF_DEC``
+       and table answer ``pslverr`` while it is enabled and while it is busy, and reads show it
+       unchanged. Once ``PROF_BUSY`` shows it idle it is rewritten with Z = 32, nb = 16, mb = 8,
+       a new table and other decoding settings while the other profiles' packets flow, and
+       enabled again. Later packets decode with the new code
+   * - ``ldpc_table_stall``
+     - pool
+     - six reference packets at 10 iterations while the table of an idle, disabled profile is
+       rewritten six times (about 60 entries each), so that table writes meet both cores' table
+       reads
+   * - ``ldpc_regs``
+     - pool
+     - every register's reset value, a write and a read of every writable register and table
+       entries of every profile with their reserved bits, writes to read-only registers, illegal
+       ``PROF_CFG`` and ``PROF_DEC`` values, writes to an enabled profile and reads and writes
+       of unmapped addresses, all with their ``pslverr``, then four packets
+   * - ``ldpc_out_hold``
+     - pool
+     - 20 packets of two profiles with ``m_axis_tready`` held low for 36,000 clocks (100 µs),
+       then 20% backpressure, so that the pool fills and the input waits
 
-``ldpc_mixed`` and ``ldpc_both_busy`` also run with a reset after 40% of their input beats, as the
-tests ``<case>.ldpc-reset-verilator`` and ``<case>.ldpc-reset-sim``. In ``ldpc_mixed`` the reset
-comes while packets load, decode and leave. In ``ldpc_both_busy`` it comes while both cores are
-busy and the input waits.
+``ldpc_mixed``, ``ldpc_both_busy``, ``ldpc_reconfig`` and ``ldpc_out_hold`` also run with a
+reset after 40% of their input beats, as the tests ``<case>.ldpc-reset-verilator`` and
+``<case>.ldpc-reset-sim``. In ``ldpc_mixed`` the reset comes while packets load, decode and
+leave. In ``ldpc_both_busy`` it comes while both cores are busy and the input waits, and in
+``ldpc_out_hold`` while the output is held and the pool is full. The operations of
+``traffic.txt`` run in the second pass only.
+
+Every error and the statistics are checked at the end of each case by ``final.txt``, which reads
+every statistic and ``IRQ_STATUS`` against the model's counts, and ``irq`` is compared with the
+enabled causes. ``STAT_CLEAR`` with a header accepted in the same clock is part of every pool
+case (see the run above).
 
 Checkers
 --------
@@ -397,8 +451,13 @@ already.
 
 These tests of the plan are not built yet:
 
-- The rewrite of one profile while its packets load and decode and other profiles run.
 - An input beat offered in the first clock after a reset. The register setup must enable the
   pool first, so the first beat comes after ``apb.txt``.
-- The output held for 100 µs, then released. ``ldpc_both_busy`` holds the output in 90% of
-  clocks at random instead.
+- A W1C write to ``IRQ_STATUS`` that completes in the clock in which a status beat raising the
+  same cause leaves. Only the pool checker's ``a_event_sets`` watches this, whenever it happens.
+- A ``STAT_CLEAR`` write that meets a status beat that counts. The run's own clear meets a header
+  beat, which counts only in ``STAT_PKT_IN``.
+
+The generator does not follow writes in ``traffic.txt`` to ``IRQ_STATUS``, ``STAT_CLEAR`` or a
+``CTRL`` value other than 1, and refuses such a case. A profile changed by an operation that is
+not triggered at a header may not be named by a packet until the next header trigger.

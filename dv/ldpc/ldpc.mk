@@ -18,11 +18,12 @@ LDPC_MODEL_FILES := $(LDPC_GEN) $(wildcard dv/ldpc/model/*.py) $(wildcard $(LDPC
 LDPC_CORE_CASES ?= ldpc_core_shared ldpc_core_full_layer ldpc_core_short_after_long ldpc_core_dup \
 	ldpc_core_z8 ldpc_core_z27 ldpc_core_z64 ldpc_core_mb2 ldpc_core_noconv ldpc_core_et1 \
 	ldpc_core_ref
-LDPC_TOP_CASES ?= ldpc_ref_codes ldpc_mixed ldpc_z_odd ldpc_both_busy
+LDPC_TOP_CASES ?= ldpc_ref_codes ldpc_mixed ldpc_z_odd ldpc_both_busy ldpc_err_format \
+	ldpc_reconfig ldpc_table_stall ldpc_regs ldpc_out_hold
 
 # Top-level cases also run with a reset after this percentage of their input beats, then again
 # from the register setup in the first clock after the release.
-LDPC_RESET_CASES ?= ldpc_mixed ldpc_both_busy
+LDPC_RESET_CASES ?= ldpc_mixed ldpc_both_busy ldpc_reconfig ldpc_out_hold
 LDPC_RESET_AT ?= 40
 
 LDPC_VL_TESTS := $(LDPC_CORE_CASES:%=%.ldpc-core-verilator) $(LDPC_TOP_CASES:%=%.ldpc-verilator) \
