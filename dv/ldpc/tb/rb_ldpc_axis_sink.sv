@@ -7,6 +7,7 @@ module rb_ldpc_axis_sink
     input  logic         rst_n,
     input  logic         tvalid,
     output logic         tready,
+    input  logic         force_ready,
     input  logic [127:0] tdata,
     input  logic         tlast
 );
@@ -87,7 +88,7 @@ module rb_ldpc_axis_sink
       if (offered && (tvalid !== 1'b1 || tdata !== offered_data || tlast !== offered_last)) begin
         fail("beat withdrawn or changed before it was taken");
       end
-      if (tvalid === 1'b1 && tready) begin
+      if (tvalid === 1'b1 && (tready || force_ready === 1'b1)) begin
         int n;
         n = beats_checked;
         if (n >= expected_data.size()) begin
@@ -120,7 +121,7 @@ module rb_ldpc_axis_sink
                    clock, expected_data[n]);
         end
       end
-      offered = tvalid === 1'b1 && !tready;
+      offered = tvalid === 1'b1 && !tready && force_ready !== 1'b1;
       offered_data = tdata;
       offered_last = tlast;
     end

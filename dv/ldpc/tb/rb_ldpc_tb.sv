@@ -19,6 +19,11 @@ module rb_ldpc_tb;
   logic           s_axis_tlast;
   logic           m_axis_tvalid;
   logic           m_axis_tready;
+  logic           sink_tready;
+  logic           force_ready;
+  bit             racing = 0;
+  int             race_beats = 0;
+  bit             race_unheld = 0;
   logic   [127:0] m_axis_tdata;
   logic           m_axis_tlast;
 
@@ -41,6 +46,7 @@ module rb_ldpc_tb;
   longint         out_hold = 0;
   longint         watchdog_clocks = 0;
   int             reset_at = 0;
+  bit             early_input = 0;
 
   // register reads in traffic
   localparam bit [31:0] TableFields = 32'h0001_3F1F;
@@ -61,6 +67,7 @@ module rb_ldpc_tb;
 
   // headers accepted and not yet answered by a status beat
   localparam int QueueDepth = 8;
+  localparam int OutputBufferBeats = 4;
   bit in_first = 1;
   bit out_first = 1;
   int outstanding = 0;
@@ -100,13 +107,18 @@ module rb_ldpc_tb;
       .tlast (s_axis_tlast)
   );
 
+  // A race write lets the waiting output beat leave in the clock in which the write completes.
+  assign force_ready   = racing && psel && penable && pready === 1'b1;
+  assign m_axis_tready = sink_tready || force_ready;
+
   rb_ldpc_axis_sink u_sink (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .tvalid(m_axis_tvalid),
-      .tready(m_axis_tready),
-      .tdata (m_axis_tdata),
-      .tlast (m_axis_tlast)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .force_ready(force_ready),
+      .tvalid     (m_axis_tvalid),
+      .tready     (sink_tready),
+      .tdata      (m_axis_tdata),
+      .tlast      (m_axis_tlast)
   );
 
   rb_ldpc_apb_master u_apb (
@@ -180,6 +192,10 @@ module rb_ldpc_tb;
           end
           "out_hold": out_hold = value;
           "watchdog": watchdog_clocks = value;
+          "early_input": begin
+            good = value <= 1;
+            early_input = value != 0;
+          end
           default: good = 0;
         endcase
       end
@@ -216,7 +232,9 @@ module rb_ldpc_tb;
     end
   end
 
-  // Count outstanding headers; the order queue bounds them.
+  // Count outstanding headers. A header is taken only while the order queue has a free entry,
+  // and a packet leaves the queue when its last beat enters the four-beat output buffer, so each
+  // beat there may be the status beat of a packet that has left the queue.
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       in_first = 1;
@@ -232,8 +250,13 @@ module rb_ldpc_tb;
         out_first = m_axis_tlast;
       end
       if (outstanding > outstanding_peak) outstanding_peak = outstanding;
-      if (outstanding > QueueDepth || outstanding < 0) begin
-        fail($sformatf("%0d headers outstanding, order queue %0d", outstanding, QueueDepth));
+      if (outstanding > QueueDepth + OutputBufferBeats || outstanding < 0) begin
+        fail($sformatf(
+             "%0d headers outstanding, order queue %0d and output buffer %0d",
+             outstanding,
+             QueueDepth,
+             OutputBufferBeats
+             ));
       end
     end
   end
@@ -361,7 +384,8 @@ module rb_ldpc_tb;
       split_words(lines[n].text, words);
       good = words.size() >= 3 && parse_range(words[1], 0, 64'd1 << 30, count) &&
           (words[0] == "header" || words[0] == "status" || words[0] == "clock");
-      if (good && words[2] == "HOLD") good = words.size() == 4;
+      if (good && (words[2] == "HOLD")) good = words.size() == 4;
+      if (good && (words[2] == "RACE")) good = words.size() == 5;
       if (!good) begin
         fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
         ok = 0;
@@ -382,6 +406,38 @@ module rb_ldpc_tb;
     end
   endfunction
 
+  // Write while an output beat waits under backpressure, and let the beat leave in exactly the
+  // clock in which the write completes.
+  task automatic race_write(input string words[$], output bit parsed);
+    wide_t address;
+    bit [31:0] data;
+    bit [31:0] unused;
+    bit error;
+    parsed = parse_hex_digits(words[1], 4, address) && address[WideBits-1:14] == 0 &&
+        parse_word(words[2], data);
+    if (!parsed) return;
+    while (m_axis_tvalid !== 1'b1 || sink_tready !== 1'b0) @(posedge clk);
+    race_beats = 0;
+    race_unheld = 0;
+    racing = 1;
+    u_apb.transfer(1'b1, address[13:0], data, unused, error);
+    #1 racing = 0;
+    if (error) fail($sformatf("race write 0x%04h: unexpected pslverr", address[13:0]));
+    if (race_beats != 1 || race_unheld) begin
+      fail($sformatf(
+           "race write 0x%04h: %0d beats left with it, backpressure held %b",
+           address[13:0],
+           race_beats,
+           !race_unheld
+           ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (racing && force_ready && m_axis_tvalid === 1'b1) race_beats++;
+    if (racing && sink_tready !== 1'b0) race_unheld = 1;
+  end
+
   // Run traffic.txt: each operation after the previous one, once its trigger is met.
   task automatic run_traffic();
     string words[$];
@@ -398,7 +454,9 @@ module rb_ldpc_tb;
       end
       split_words(traffic_text[n], words);
       words = words[2:$];
-      if (words[0] == "HOLD") begin
+      if (words[0] == "RACE") begin
+        race_write(words, parsed);
+      end else if (words[0] == "HOLD") begin
         longint clocks;
         parsed = parse_range(words[1], 0, 64'd1 << 40, clocks);
         u_sink.hold_from = u_sink.clock;
@@ -413,13 +471,21 @@ module rb_ldpc_tb;
     u_src.header_limit = 32'h7FFF_FFFF;
   endtask
 
-  // Release reset between clock edges and start the register setup in the first clock.
-  task automatic release_and_set_up();
+  // Release reset between clock edges and start the register setup in the first clock, and with
+  // start_input the input too. The header then waits for CTRL.ENABLE, which apb.txt sets after
+  // every profile.
+  task automatic release_and_set_up(input bit start_input);
     bit ok;
     repeat (ResetClocks) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     $display("tb: reset released at clock %0d", cycle);
+    if (start_input) begin
+      limit_headers(0);
+      fork
+        u_src.play();
+      join_none
+    end
     u_apb.run_file({case_dir, "/apb.txt"}, ok);
     if (!ok) fail("apb.txt failed");
     $display("tb: register setup done at clock %0d", cycle);
@@ -472,7 +538,7 @@ module rb_ldpc_tb;
         "tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, reset at %0d%%, watchdog %0d clocks",
         case_dir, seed, out_busy, in_idle, out_hold, reset_at, watchdog_clocks);
 
-    release_and_set_up();
+    release_and_set_up(early_input && reset_at == 0);
 
     // With +reset_at, play part of the input, reset the pool in traffic and start again. The
     // output seen before the reset must be a prefix of the expected output.
@@ -496,7 +562,7 @@ module rb_ldpc_tb;
       u_src.stop_request = 0;
       u_sink.restart();
       u_apb.after_reset = 1;
-      release_and_set_up();
+      release_and_set_up(early_input);
     end
 
     // Play the input while the sink checks the output.
@@ -505,7 +571,8 @@ module rb_ldpc_tb;
     first_clear_done = 0;
     limit_headers(0);
     fork
-      clear_with_first_header();
+      if (early_input) first_clear_done = 1;
+      else clear_with_first_header();
       read_in_traffic();
       run_traffic();
       begin
