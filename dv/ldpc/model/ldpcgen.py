@@ -31,7 +31,7 @@ ID_VALUE = 0x4C440001
 STATUS_IDLE = 0x1
 IRQ_ALL = 0x7
 ALL = 0xFFFFFFFF
-TB_KEYS = ("out_busy", "in_idle", "watchdog", "out_hold")
+TB_KEYS = ("out_busy", "in_idle", "watchdog", "out_hold", "early_input")
 
 
 class CaseError(Exception):
@@ -349,6 +349,8 @@ def write_op(out, op):
         out.write("RE %04x\n" % op[1])
     elif op[0] == "HOLD":
         out.write("HOLD %d\n" % op[1])
+    elif op[0] == "RACE":
+        out.write("RACE %04x %08x\n" % op[1:])
     else:
         raise CaseError("unknown APB operation %r" % (op,))
 
@@ -399,6 +401,7 @@ class Traffic:
         self.lines = []
         self.effects = {}
         self.unsettled = []
+        self.races = []
         header = 0
         pending = []
         for item in items:
@@ -447,6 +450,13 @@ class Traffic:
             return [("P", REG_PROF_BUSY, 0, 1 << number)], (set(), None)
         if "hold" in item:
             return [("HOLD", item["hold"])], (set(), None)
+        if "race" in item:
+            if item["at"][0] != "header":
+                raise CaseError("a race write is triggered at a header")
+            address = {"irq": REG_IRQ_STATUS, "clear": REG_STAT_CLEAR}[item["race"]]
+            data = item.get("bits", 1)
+            self.races.append((item["at"][1], item["race"], data))
+            return [("RACE", address, data)], (set(), None)
         raise CaseError("unknown traffic item %r" % item)
 
     def op_effect(self, op):
@@ -516,6 +526,43 @@ def packet_beats(profile, spec, llr, tag):
     return stream, error
 
 
+def cause_of(item):
+    if not item.profile.enabled or item.spec.get("format", "good") != "good":
+        return 2
+    if item.result.table_error:
+        return 4
+    return 0 if item.result.parity else 1
+
+
+def apply_races(races, decoded, counts, settings):
+    """Counts after race writes, each meeting the status beat of packet head in its clock.
+
+    The output is held from the start, so the races meet the status beats of packets 0, 1 and
+    so on in turn, and every header before the trigger has been accepted.
+    """
+    if not settings.get("out_hold"):
+        raise CaseError("race writes need the output held from the start")
+    for head, (header, kind, data) in enumerate(races):
+        item = decoded[head]
+        if head > 0 and decoded[head - 1].spec.get("format", "good") == "good" and \
+                decoded[head - 1].profile.enabled and not decoded[head - 1].result.table_error:
+            raise CaseError("a race after a packet with information beats")
+        if kind == "irq":
+            if data != cause_of(item) or any(cause_of(later) == data for later in decoded[head + 1:]):
+                raise CaseError("packet %d must be the last to raise the raced cause" % head)
+        else:
+            counts["pkt_in"] -= header
+            for earlier in decoded[:head]:
+                cause = cause_of(earlier)
+                if cause == 4:
+                    counts["table_err"] -= 1
+                elif cause == 2:
+                    counts["format_err"] -= 1
+                else:
+                    counts["parity_ok" if cause == 0 else "parity_fail"] -= 1
+                    counts["iter_sum"] -= earlier.result.iterations
+
+
 def write_top(description, outdir, rng):
     profiles = build_profiles(description, rng)
     items = expand(description["packets"])
@@ -572,6 +619,9 @@ def write_top(description, outdir, rng):
             text = "error code %d" % error
         print("  packet %d, profile %d, tag %08x: %s" % (index, profile.number, tag, text))
 
+    if traffic and traffic.races:
+        apply_races(traffic.races, decoded, counts, description.get("tb", {}))
+
     # input and output beats
     with open(os.path.join(outdir, "in.txt"), "w") as out:
         for last, data in stream:
@@ -609,8 +659,9 @@ def write_top(description, outdir, rng):
         out.write("out_busy %d\n" % settings.get("out_busy", 0))
         out.write("in_idle %d\n" % settings.get("in_idle", 0))
         out.write("watchdog %d\n" % watchdog)
-        if "out_hold" in settings:
-            out.write("out_hold %d\n" % settings["out_hold"])
+        for key in ("out_hold", "early_input"):
+            if key in settings:
+                out.write("%s %d\n" % (key, settings[key]))
     print("  %d input beats, %d output beats" % (len(stream), len(expected)))
     return len(decoded)
 
