@@ -81,7 +81,8 @@ cores and an order queue of 8, and one model for each port.
    * - ``rb_ldpc_axis_sink``
      - drives ``m_axis_tready`` low in a random share of clocks set by ``out_busy``, optionally
        holds it low for ``out_hold`` clocks from the start of the traffic, and checks every beat
-       taken against ``out.txt``
+       taken against ``out.txt``. The testbench can raise ``m_axis_tready`` past it for a race
+       write (``force_ready``).
    * - ``rb_ldpc_apb_master``
      - runs ``apb.txt``, ``traffic.txt`` and ``final.txt`` with their ``pslverr``
        expectations, and polls
@@ -107,7 +108,16 @@ from 0) is offered: the source holds that header until every operation triggered
 completed, so packet N and later ones see their effect and earlier ones do not. This is what lets
 the model know the profile in force at each header. An operation triggered at status N runs once N
 output packets have been taken, and one triggered at clock N runs N clocks after the previous
-operation. ``HOLD N`` holds ``m_axis_tready`` low for N clocks from then on.
+operation. ``HOLD N`` holds ``m_axis_tready`` low for N clocks from then on. ``RACE <addr>
+<data>`` waits until an output beat waits under backpressure, then writes and drives
+``m_axis_tready`` high in exactly the access-phase clock in which ``pready`` is high, so that the
+beat leaves in the clock in which the write completes. The testbench checks that exactly that
+beat left with the write.
+
+With ``early_input 1`` in ``tb.txt`` the source offers the first header beat in the first clock
+after the reset is released, while ``apb.txt`` starts in that clock too. The header waits for
+``CTRL.ENABLE``, which ``apb.txt`` sets after every profile, and the run has no timed
+``STAT_CLEAR``.
 
 After the last expected output beat has been checked the testbench polls ``STATUS.IDLE`` until it
 reads 1, runs ``final.txt``, reads ``IRQ_STATUS`` and ``IRQ_ENABLE`` and compares ``irq`` with the enabled
@@ -130,9 +140,11 @@ The testbench checks these rules of the interface specification:
 - ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low while ``rst_n`` is low,
   from its second clock edge on, and never unknown after the reset;
 - ``irq`` equals the OR of ``IRQ_STATUS & IRQ_ENABLE`` at the end of the run;
-- at most 8 headers (the order queue's depth) have been accepted whose status beat has not yet
-  left, so ``s_axis_tready`` stays low at a header while the queue is full. The largest count is
-  printed at the end of the run.
+- at most 12 headers have been accepted whose status beat has not yet left: 8 for the order
+  queue, which a packet leaves when its last beat enters the output buffer, and 4 for the beats of
+  that buffer (LDPC design guide, sections Input and dispatch and Output). ``s_axis_tready``
+  therefore stays low at a header while the pool is full. The largest count is printed at the
+  end of the run.
 
 With random initial values in Verilator, a synchronized reset that starts low has no falling edge
 in simulation, so the flops behind it take their reset at the first clock edge. The reset check
@@ -172,7 +184,8 @@ unless stated, and a line that starts with ``#`` is a comment.
        ``R <addr> <data> <mask>``: a read with ``(prdata & mask) == data``. ``RE <addr>``: a read
        with ``pslverr``. ``P <addr> <data> <mask>``: reads until ``(prdata & mask) == data``.
    * - ``traffic.txt`` (optional)
-     - ``<trigger> <count> <operation>``: an operation of ``apb.txt`` or ``HOLD <clocks>``, with
+     - ``<trigger> <count> <operation>``: an operation of ``apb.txt``, ``HOLD <clocks>`` or
+       ``RACE <addr> <data>``, with
        the trigger ``header``, ``status`` or ``clock`` and a decimal count. Header counts must
        not fall from one line to the next.
    * - ``in.txt``
@@ -182,9 +195,9 @@ unless stated, and a line that starts with ``#`` is a comment.
        ``CORE`` field, which the pool chooses.
    * - ``tb.txt``
      - ``out_busy`` (percent of clocks with ``m_axis_tready`` low), ``in_idle`` (percent of beats
-       after an idle clock), ``watchdog`` (clocks) and ``out_hold`` (clocks with
-       ``m_axis_tready`` held low from the start of the traffic), decimal. Any other key is an
-       error.
+       after an idle clock), ``watchdog`` (clocks), ``out_hold`` (clocks with
+       ``m_axis_tready`` held low from the start of the traffic) and ``early_input`` (0 or 1),
+       decimal. Any other key is an error.
 
 Cases
 -----
@@ -277,18 +290,30 @@ every run. The testbench seed (``SEED``, default 1) sets the grants, gaps, reads
      - pool
      - 20 packets of two profiles with ``m_axis_tready`` held low for 36,000 clocks (100 µs),
        then 20% backpressure, so that the pool fills and the input waits
+   * - ``ldpc_races``
+     - pool
+     - with the output held, the table-error status beat of the first packet leaves in the clock
+       in which a write of 1 to ``IRQ_STATUS.TABLE_ERR`` completes (the bit must stay set), and
+       the status beat of the second packet leaves in the clock in which a ``STAT_CLEAR`` write
+       completes (it must stay counted, and the first packet and the three headers before must
+       not)
+   * - ``ldpc_first_clock``
+     - pool
+     - ten packets of two profiles whose first header beat is offered in the first clock after
+       the reset, together with the first APB access of the register setup
 
-``ldpc_mixed``, ``ldpc_both_busy``, ``ldpc_reconfig`` and ``ldpc_out_hold`` also run with a
-reset after 40% of their input beats, as the tests ``<case>.ldpc-reset-verilator`` and
+``ldpc_mixed``, ``ldpc_both_busy``, ``ldpc_reconfig``, ``ldpc_out_hold`` and
+``ldpc_first_clock`` also run with a reset after 40% of their input beats, as the tests ``<case>.ldpc-reset-verilator`` and
 ``<case>.ldpc-reset-sim``. In ``ldpc_mixed`` the reset comes while packets load, decode and
 leave. In ``ldpc_both_busy`` it comes while both cores are busy and the input waits, and in
-``ldpc_out_hold`` while the output is held and the pool is full. The operations of
+``ldpc_out_hold`` while the output is held and the pool is full. In ``ldpc_first_clock`` the
+second pass offers its first header in the first clock after the reset. The operations of
 ``traffic.txt`` run in the second pass only.
 
 Every error and the statistics are checked at the end of each case by ``final.txt``, which reads
 every statistic and ``IRQ_STATUS`` against the model's counts, and ``irq`` is compared with the
 enabled causes. ``STAT_CLEAR`` with a header accepted in the same clock is part of every pool
-case (see the run above).
+case without ``early_input`` (see the run above).
 
 Checkers
 --------
@@ -449,15 +474,9 @@ Known issues
 nor the output buffer is pushed while full. It is listed in ``COVER_KNOWN`` for the demodulator
 already.
 
-These tests of the plan are not built yet:
-
-- An input beat offered in the first clock after a reset. The register setup must enable the
-  pool first, so the first beat comes after ``apb.txt``.
-- A W1C write to ``IRQ_STATUS`` that completes in the clock in which a status beat raising the
-  same cause leaves. Only the pool checker's ``a_event_sets`` watches this, whenever it happens.
-- A ``STAT_CLEAR`` write that meets a status beat that counts. The run's own clear meets a header
-  beat, which counts only in ``STAT_PKT_IN``.
-
-The generator does not follow writes in ``traffic.txt`` to ``IRQ_STATUS``, ``STAT_CLEAR`` or a
-``CTRL`` value other than 1, and refuses such a case. A profile changed by an operation that is
-not triggered at a header may not be named by a packet until the next header trigger.
+The generator follows writes in ``traffic.txt`` to ``IRQ_STATUS`` and ``STAT_CLEAR`` only as
+race writes at a header with the output held from the start, and refuses other writes to them and
+a ``CTRL`` value other than 1. A profile changed by an operation that is not triggered at a header
+may not be named by a packet until the next header trigger. Whether a profile is still busy when
+a traffic write reaches it is not modelled: the case sets ``W`` or ``WE`` from the timing it was
+built for (a packet of 10 iterations just loaded), and the testbench checks the answer.

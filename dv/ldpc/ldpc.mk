@@ -19,11 +19,12 @@ LDPC_CORE_CASES ?= ldpc_core_shared ldpc_core_full_layer ldpc_core_short_after_l
 	ldpc_core_z8 ldpc_core_z27 ldpc_core_z64 ldpc_core_mb2 ldpc_core_noconv ldpc_core_et1 \
 	ldpc_core_ref
 LDPC_TOP_CASES ?= ldpc_ref_codes ldpc_mixed ldpc_z_odd ldpc_both_busy ldpc_err_format \
-	ldpc_reconfig ldpc_table_stall ldpc_regs ldpc_out_hold
+	ldpc_reconfig ldpc_table_stall ldpc_regs ldpc_out_hold ldpc_races \
+	ldpc_first_clock
 
 # Top-level cases also run with a reset after this percentage of their input beats, then again
 # from the register setup in the first clock after the release.
-LDPC_RESET_CASES ?= ldpc_mixed ldpc_both_busy ldpc_reconfig ldpc_out_hold
+LDPC_RESET_CASES ?= ldpc_mixed ldpc_both_busy ldpc_reconfig ldpc_out_hold ldpc_first_clock
 LDPC_RESET_AT ?= 40
 
 LDPC_VL_TESTS := $(LDPC_CORE_CASES:%=%.ldpc-core-verilator) $(LDPC_TOP_CASES:%=%.ldpc-verilator) \
