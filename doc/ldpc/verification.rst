@@ -461,10 +461,12 @@ performance results.
    * - ``make -k ldpc-test`` with ``SEED`` 1, 2, 3 and 4, before the error, reconfiguration,
        register, race, hold and first-clock cases were added
      - 34 of 34 tests pass at each seed
-   * - ``make <case>.ldpc-verilator``, ``make <case>.ldpc-sim`` and, for the cases with a reset,
-       the two reset tests, for ``ldpc_err_format``, ``ldpc_reconfig``, ``ldpc_table_stall``,
-       ``ldpc_regs``, ``ldpc_out_hold``, ``ldpc_races`` and ``ldpc_first_clock``, ``SEED`` 1
-     - 20 of 20 tests pass, and ``ldpc_err_format`` also passes at ``SEED`` 3
+   * - ``make -k ldpc-test`` with ``SEED`` 2, with those cases
+     - 54 of 54 tests pass
+   * - ``make <case>.ldpc-verilator`` and, for the cases with a reset, the reset test, for
+       ``ldpc_err_format``, ``ldpc_reconfig``, ``ldpc_table_stall``, ``ldpc_regs``,
+       ``ldpc_out_hold``, ``ldpc_races`` and ``ldpc_first_clock``, ``SEED`` 1
+     - 10 of 10 tests pass
    * - ``make ldpc-lint``
      - no warning in Verilator or slang
    * - ``make ldpc-elab``
