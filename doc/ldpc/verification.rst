@@ -461,8 +461,8 @@ performance results.
    * - ``make -k ldpc-test`` with ``SEED`` 1, 2, 3 and 4, before the error, reconfiguration,
        register, race, hold and first-clock cases were added
      - 34 of 34 tests pass at each seed
-   * - ``make -k ldpc-test`` with ``SEED`` 2, with those cases
-     - 54 of 54 tests pass
+   * - ``make -k ldpc-test`` with ``SEED`` 2 and 3, with those cases
+     - 54 of 54 tests pass at each seed
    * - ``make <case>.ldpc-verilator`` and, for the cases with a reset, the reset test, for
        ``ldpc_err_format``, ``ldpc_reconfig``, ``ldpc_table_stall``, ``ldpc_regs``,
        ``ldpc_out_hold``, ``ldpc_races`` and ``ldpc_first_clock``, ``SEED`` 1
