@@ -433,18 +433,28 @@ performance results.
 
    * - command
      - result
-   * - ``make -k ldpc-test`` with ``SEED`` 1, 2, 3 and 4
+   * - ``make -k ldpc-test``
+     - 48 of 48 tests pass
+   * - ``make -k ldpc-test SEED=2``
+     - 46 of 48 tests pass. ``ldpc_err_format`` fails in both simulators (see Known issues)
+   * - ``make -k ldpc-test`` with ``SEED`` 2 to 7, before the cases ``ldpc_err_format``,
+       ``ldpc_reconfig``, ``ldpc_table_stall``, ``ldpc_regs`` and ``ldpc_out_hold`` were added
      - 34 of 34 tests pass at each seed
    * - ``make ldpc-lint``
      - no warning in Verilator or slang
    * - ``make ldpc-elab``
      - passes
 
-With ``-j2`` one round of ``make -k ldpc-test`` takes about five minutes, most of it in the two
-Verilator builds.
+With ``-j3`` one round of ``make -k ldpc-test`` takes about four minutes.
 
 Known issues
 ------------
+
+``ldpc_err_format`` fails at ``SEED=2`` in Verilator and in the simulator, while every output beat
+matches the model: the header of a ninth packet is accepted at clock 1806 while eight accepted
+packets, all ended, wait with no status beat out under output backpressure. The order queue holds
+8 packets, so ``s_axis_tready`` should stay low at that header until the head packet has left.
+It passes at ``SEED=1``, the seed of ``make test``.
 
 ``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
 nor the output buffer is pushed while full. It is listed in ``COVER_KNOWN`` for the demodulator
