@@ -458,7 +458,7 @@ performance results.
 
    * - command
      - result
-   * - ``make -k ldpc-test`` with ``SEED`` 1, 2, 3 and 4, before the error, reconfiguration,
+   * - ``make -k ldpc-test`` with ``SEED`` 1 to 7, before the error, reconfiguration,
        register, race, hold and first-clock cases were added
      - 34 of 34 tests pass at each seed
    * - ``make -k ldpc-test`` with ``SEED`` 2 and 3, with those cases
@@ -472,11 +472,18 @@ performance results.
    * - ``make ldpc-elab``
      - passes
 
-With ``-j2`` one round of ``make -k ldpc-test`` takes about five minutes, most of it in the two
-Verilator builds.
+With ``-j3`` one round of ``make -k ldpc-test`` takes about four minutes.
 
 Known issues
 ------------
+
+The testbench's bound on headers outstanding at the ports was first 8, the order queue's depth,
+and ``ldpc_err_format`` failed it at ``SEED`` 2 and 3 with 9 outstanding while every output beat
+matched the model. That bound was stricter than the interface specification, which limits only the
+order queue. The LDPC design guide pops the queue when a packet's last beat enters the four-beat
+output buffer, so the bound is now 12. The same guide gives a profile's busy count as at most
+``QUEUE_DEPTH`` + 1, which leaves out the status beats in the output buffer. The testbench cannot
+see the counter, so this is not checked.
 
 ``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
 nor the output buffer is pushed while full. It is listed in ``COVER_KNOWN`` for the demodulator
