@@ -19,6 +19,11 @@ module rb_ldpc_tb;
   logic           s_axis_tlast;
   logic           m_axis_tvalid;
   logic           m_axis_tready;
+  logic           sink_tready;
+  logic           force_ready;
+  bit             racing = 0;
+  int             race_beats = 0;
+  bit             race_unheld = 0;
   logic   [127:0] m_axis_tdata;
   logic           m_axis_tlast;
 
@@ -41,6 +46,7 @@ module rb_ldpc_tb;
   longint         out_hold = 0;
   longint         watchdog_clocks = 0;
   int             reset_at = 0;
+  bit             early_input = 0;
 
   // register reads in traffic
   localparam bit [31:0] TableFields = 32'h0001_3F1F;
@@ -53,9 +59,23 @@ module rb_ldpc_tb;
   bit          finished = 0;
   int          reset_edges = 0;
 
+  // traffic.txt, one operation a line
+  string       traffic_trigger      [$];
+  longint      traffic_count        [$];
+  string       traffic_text         [$];
+  int          traffic_done = 0;
+
+  // headers accepted and not yet answered by a status beat
+  localparam int QueueDepth = 8;
+  localparam int OutputBufferBeats = 4;
+  bit in_first = 1;
+  bit out_first = 1;
+  int outstanding = 0;
+  int outstanding_peak = 0;
+
   rb_ldpc #(
       .CORES      (2),
-      .QUEUE_DEPTH(8)
+      .QUEUE_DEPTH(QueueDepth)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -87,13 +107,18 @@ module rb_ldpc_tb;
       .tlast (s_axis_tlast)
   );
 
+  // A race write lets the waiting output beat leave in the clock in which the write completes.
+  assign force_ready   = racing && psel && penable && pready === 1'b1;
+  assign m_axis_tready = sink_tready || force_ready;
+
   rb_ldpc_axis_sink u_sink (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .tvalid(m_axis_tvalid),
-      .tready(m_axis_tready),
-      .tdata (m_axis_tdata),
-      .tlast (m_axis_tlast)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .force_ready(force_ready),
+      .tvalid     (m_axis_tvalid),
+      .tready     (sink_tready),
+      .tdata      (m_axis_tdata),
+      .tlast      (m_axis_tlast)
   );
 
   rb_ldpc_apb_master u_apb (
@@ -167,6 +192,10 @@ module rb_ldpc_tb;
           end
           "out_hold": out_hold = value;
           "watchdog": watchdog_clocks = value;
+          "early_input": begin
+            good = value <= 1;
+            early_input = value != 0;
+          end
           default: good = 0;
         endcase
       end
@@ -200,6 +229,35 @@ module rb_ldpc_tb;
            pready,
            irq
            ));
+    end
+  end
+
+  // Count outstanding headers. A header is taken only while the order queue has a free entry,
+  // and a packet leaves the queue when its last beat enters the four-beat output buffer, so each
+  // beat there may be the status beat of a packet that has left the queue.
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      in_first = 1;
+      out_first = 1;
+      outstanding = 0;
+    end else begin
+      if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) begin
+        if (in_first) outstanding++;
+        in_first = s_axis_tlast;
+      end
+      if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
+        if (out_first) outstanding--;
+        out_first = m_axis_tlast;
+      end
+      if (outstanding > outstanding_peak) outstanding_peak = outstanding;
+      if (outstanding > QueueDepth + OutputBufferBeats || outstanding < 0) begin
+        fail($sformatf(
+             "%0d headers outstanding, order queue %0d and output buffer %0d",
+             outstanding,
+             QueueDepth,
+             OutputBufferBeats
+             ));
+      end
     end
   end
 
@@ -246,8 +304,21 @@ module rb_ldpc_tb;
       else if (pick == 2) u_apb.check(LDPC_REG_PROF_BUSY, 32'h0, 32'h0);
       else if (entries.size() > 0) begin
         bit [13:0] address;
+        bit [31:0] data;
+        bit error;
+
+        // Compare after the read, because traffic.txt may rewrite the entry while this read waits.
         address = entries[roll(entries.size())];
-        u_apb.check(address, u_apb.table_written[address] & TableFields, TableFields);
+        u_apb.transfer(1'b0, address, 32'h0, data, error);
+        if (error || ((data ^ u_apb.table_written[address]) & TableFields) != 0) begin
+          fail($sformatf(
+               "table read 0x%04h gave 0x%08h pslverr %b, written 0x%08h",
+               address,
+               data,
+               error,
+               u_apb.table_written[address]
+               ));
+        end
       end
       reads_done++;
     end
@@ -296,13 +367,125 @@ module rb_ldpc_tb;
     join
   endtask
 
-  // Release reset between clock edges and start the register setup in the first clock.
-  task automatic release_and_set_up();
+  // Read traffic.txt if the case has one: <trigger> <count> <operation>.
+  task automatic load_traffic(input string path, output bit ok);
+    case_line_t lines[$];
+    string words[$];
+    int fd;
+    ok = 1;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    $fclose(fd);
+    ok = read_case_file(path, lines);
+    if (!ok) tb_errors++;
+    foreach (lines[n]) begin
+      longint count;
+      bit good;
+      split_words(lines[n].text, words);
+      good = words.size() >= 3 && parse_range(words[1], 0, 64'd1 << 30, count) &&
+          (words[0] == "header" || words[0] == "status" || words[0] == "clock");
+      if (good && (words[2] == "HOLD")) good = words.size() == 4;
+      if (good && (words[2] == "RACE")) good = words.size() == 5;
+      if (!good) begin
+        fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
+        ok = 0;
+        break;
+      end
+      traffic_trigger.push_back(words[0]);
+      traffic_count.push_back(count);
+      traffic_text.push_back(lines[n].text);
+    end
+    $display("tb: %0d traffic operations from %s", traffic_trigger.size(), path);
+  endtask
+
+  // Hold the input at the next header that an operation waits for.
+  function automatic void limit_headers(input int from);
+    u_src.header_limit = 32'h7FFF_FFFF;
+    for (int n = traffic_trigger.size() - 1; n >= from; n--) begin
+      if (traffic_trigger[n] == "header") u_src.header_limit = int'(traffic_count[n]);
+    end
+  endfunction
+
+  // Write while an output beat waits under backpressure, and let the beat leave in exactly the
+  // clock in which the write completes.
+  task automatic race_write(input string words[$], output bit parsed);
+    wide_t address;
+    bit [31:0] data;
+    bit [31:0] unused;
+    bit error;
+    parsed = parse_hex_digits(words[1], 4, address) && address[WideBits-1:14] == 0 &&
+        parse_word(words[2], data);
+    if (!parsed) return;
+    while (m_axis_tvalid !== 1'b1 || sink_tready !== 1'b0) @(posedge clk);
+    race_beats = 0;
+    race_unheld = 0;
+    racing = 1;
+    u_apb.transfer(1'b1, address[13:0], data, unused, error);
+    #1 racing = 0;
+    if (error) fail($sformatf("race write 0x%04h: unexpected pslverr", address[13:0]));
+    if (race_beats != 1 || race_unheld) begin
+      fail($sformatf(
+           "race write 0x%04h: %0d beats left with it, backpressure held %b",
+           address[13:0],
+           race_beats,
+           !race_unheld
+           ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (racing && force_ready && m_axis_tvalid === 1'b1) race_beats++;
+    if (racing && sink_tready !== 1'b0) race_unheld = 1;
+  end
+
+  // Run traffic.txt: each operation after the previous one, once its trigger is met.
+  task automatic run_traffic();
+    string words[$];
+    while (!u_src.playing) @(posedge clk);
+    for (int n = 0; n < traffic_trigger.size(); n++) begin
+      bit parsed;
+      limit_headers(n);
+      if (traffic_trigger[n] == "header") begin
+        while (longint'(u_src.packets_sent) < traffic_count[n]) @(posedge clk);
+      end else if (traffic_trigger[n] == "status") begin
+        while (longint'(u_sink.packets_checked) < traffic_count[n]) @(posedge clk);
+      end else begin
+        for (longint clock = 0; clock < traffic_count[n]; clock++) @(posedge clk);
+      end
+      split_words(traffic_text[n], words);
+      words = words[2:$];
+      if (words[0] == "RACE") begin
+        race_write(words, parsed);
+      end else if (words[0] == "HOLD") begin
+        longint clocks;
+        parsed = parse_range(words[1], 0, 64'd1 << 40, clocks);
+        u_sink.hold_from = u_sink.clock;
+        u_sink.hold_clocks = clocks;
+      end else begin
+        u_apb.run_op(words, parsed);
+      end
+      if (!parsed) fail($sformatf("traffic operation cannot be run: %s", traffic_text[n]));
+      $display("tb: clock %0d, traffic: %s", cycle, traffic_text[n]);
+      traffic_done++;
+    end
+    u_src.header_limit = 32'h7FFF_FFFF;
+  endtask
+
+  // Release reset between clock edges and start the register setup in the first clock, and with
+  // start_input the input too. The header then waits for CTRL.ENABLE, which apb.txt sets after
+  // every profile.
+  task automatic release_and_set_up(input bit start_input);
     bit ok;
     repeat (ResetClocks) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     $display("tb: reset released at clock %0d", cycle);
+    if (start_input) begin
+      limit_headers(0);
+      fork
+        u_src.play();
+      join_none
+    end
     u_apb.run_file({case_dir, "/apb.txt"}, ok);
     if (!ok) fail("apb.txt failed");
     $display("tb: register setup done at clock %0d", cycle);
@@ -335,6 +518,8 @@ module rb_ldpc_tb;
     all_ok &= ok;
     u_sink.load({case_dir, "/out.txt"}, ok);
     all_ok &= ok;
+    load_traffic({case_dir, "/traffic.txt"}, ok);
+    all_ok &= ok;
     if (!all_ok) begin
       fail("the case cannot be loaded");
       finish_run();
@@ -353,7 +538,7 @@ module rb_ldpc_tb;
         "tb: case %s, seed %0d, out_busy %0d%%, in_idle %0d%%, out_hold %0d, reset at %0d%%, watchdog %0d clocks",
         case_dir, seed, out_busy, in_idle, out_hold, reset_at, watchdog_clocks);
 
-    release_and_set_up();
+    release_and_set_up(early_input && reset_at == 0);
 
     // With +reset_at, play part of the input, reset the pool in traffic and start again. The
     // output seen before the reset must be a prefix of the expected output.
@@ -377,16 +562,19 @@ module rb_ldpc_tb;
       u_src.stop_request = 0;
       u_sink.restart();
       u_apb.after_reset = 1;
-      release_and_set_up();
+      release_and_set_up(early_input);
     end
 
     // Play the input while the sink checks the output.
     u_sink.hold_from = u_sink.clock;
     u_sink.enabled   = 1;
     first_clear_done = 0;
+    limit_headers(0);
     fork
-      clear_with_first_header();
+      if (early_input) first_clear_done = 1;
+      else clear_with_first_header();
       read_in_traffic();
+      run_traffic();
       begin
         while (!u_sink.done()) @(posedge clk);
         stop_reads();
@@ -394,6 +582,8 @@ module rb_ldpc_tb;
     join
     $display("tb: last output beat checked at clock %0d, %0d register reads in traffic", cycle,
              reads_done);
+    $display("tb: %0d of %0d traffic operations run, at most %0d headers outstanding",
+             traffic_done, traffic_trigger.size(), outstanding_peak);
 
     // Wait for an idle pool, then run the final checks.
     u_apb.poll(LDPC_REG_STATUS, 32'h1 << LDPC_STATUS_IDLE, 32'h1 << LDPC_STATUS_IDLE);
