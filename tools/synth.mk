@@ -3,6 +3,7 @@
 # synth: the full design, synthesized and timed at the slow corner.
 # synth-blocks: each block of SYN_BLOCKS synthesized alone, and the census of cells by block.
 # pnr: each block of PNR_BLOCKS, synthesized alone and laid out by the stock flow.
+# ldpc-synth: the LDPC decoder pool, synthesized and timed whole, with its cells by unit.
 
 SYN_TOOL ?= gatesyn
 PNR_TOOL ?= laypnr
@@ -39,13 +40,15 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_ENV = TMPDIR=/tmp SYN_THREADS=$(SYN_THREADS) SYN_LIB_FILES="$(SYN_LIB_FILES)" \
 	SYN_LEF_FILES="$(SYN_LEF_FILES)" SYN_DONT_USE="$(SYN_DONT_USE)"
 
-# $(call SYN_BUILD_RUN,top,output folder), with the top's parameters from SYN_PARAMS_<top>
+# $(call SYN_BUILD_RUN,top,output folder[,file list,constraints]), with the top's parameters from
+# SYN_PARAMS_<top>, and its cells grouped by module where SYN_UNITS_<top> is set
 SYN_BUILD_RUN = mkdir -p $(2) && \
-	$(SYN_ENV) SYN_PARAMS="$(SYN_PARAMS_$(1))" timeout $(SYN_TIMEOUT) $(SYN_TOOL) tools/synth.tcl $(1) $(SYN_LIST) $(SYN_SDC) $(2) \
+	$(SYN_ENV) SYN_PARAMS="$(SYN_PARAMS_$(1))" SYN_UNITS="$(SYN_UNITS_$(1))" timeout $(SYN_TIMEOUT) $(SYN_TOOL) tools/synth.tcl $(1) \
+	$(or $(3),$(SYN_LIST)) $(or $(4),$(SYN_SDC)) $(2) \
 	> $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
 
-# $(call SYN_TIME_RUN,top,output folder)
-SYN_TIME_RUN = $(SYN_ENV) SYN_TOP=$(1) SYN_NETLIST=$(2)/$(1).v SYN_SDC=$(SYN_SDC) SYN_OUT_DIR=$(2) \
+# $(call SYN_TIME_RUN,top,output folder[,constraints])
+SYN_TIME_RUN = $(SYN_ENV) SYN_TOP=$(1) SYN_NETLIST=$(2)/$(1).v SYN_SDC=$(or $(3),$(SYN_SDC)) SYN_OUT_DIR=$(2) \
 	SYN_RC_TCL=$(SYN_PLATFORM)/setRC.tcl \
 	timeout $(SYN_TIMEOUT) $(PNR_TOOL) -threads $(SYN_THREADS) -exit tools/synth_timing.tcl \
 	> $(2)/timing.log 2>&1 || { tail -20 $(2)/timing.log; exit 1; }
@@ -62,7 +65,7 @@ PNR_CORNERS_RUN = PNR_RESULTS=$(SYN_BUILD)/$(1)/flow/results/asap7/$(1)/base \
 	grep -qE "^pnr nets [0-9]+ with two or more pins, unrouted 0$$" $(SYN_BUILD)/$(1)/flow/corners.log || \
 	  { echo "pnr: $(1) has unrouted nets"; exit 1; }
 
-.PHONY: synth synth-blocks pnr $(PNR_BLOCKS:%=pnr-%) $(PNR_BLOCKS:%=pnr-corners-%) \
+.PHONY: synth synth-blocks ldpc-synth pnr $(PNR_BLOCKS:%=pnr-%) $(PNR_BLOCKS:%=pnr-corners-%) \
 	$(SYN_BLOCKS:%=synth-%)
 
 synth:
@@ -73,6 +76,15 @@ synth:
 	@$(call SYN_TIME_RUN,$(SYN_TOP),$(SYN_BUILD)/$(SYN_TOP))
 	@python3 tools/synth_report.py $(SYN_BUILD)/$(SYN_TOP) --top $(SYN_TOP) \
 	  --log $(SYN_BUILD)/$(SYN_TOP)/synth.log
+
+ldpc-synth:
+	@echo "synth: $(LDPC_SYN_TOP) with $(SYN_TOOL) at the slow corner"
+	@$(call SYN_BUILD_RUN,$(LDPC_SYN_TOP),$(LDPC_SYN_BUILD),$(LDPC_SYN_LIST),$(LDPC_SYN_SDC))
+	@grep -E "FLOW-04[0126]|PROOF-001" $(LDPC_SYN_BUILD)/synth.log
+	@echo "synth: timing $(LDPC_SYN_TOP) with $(PNR_TOOL) after buffering wide nets"
+	@$(call SYN_TIME_RUN,$(LDPC_SYN_TOP),$(LDPC_SYN_BUILD),$(LDPC_SYN_SDC))
+	@python3 tools/synth_report.py $(LDPC_SYN_BUILD) --top $(LDPC_SYN_TOP) \
+	  --log $(LDPC_SYN_BUILD)/synth.log --units --split $(foreach unit,$(LDPC_SYN_SPLIT),'$(unit)')
 
 synth-blocks: $(SYN_BLOCKS:%=synth-%)
 	@python3 tools/synth_census.py $(SYN_BUILD) $(SYN_BLOCKS) --out $(SYN_BUILD)/census.txt

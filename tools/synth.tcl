@@ -3,7 +3,9 @@
 # Run as: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR
 # The environment gives SYN_LIB_FILES (standard cells first, macros last, because the first
 # Liberty file sets the time unit), SYN_LEF_FILES, SYN_DONT_USE, SYN_THREADS and SYN_PARAMS
-# (parameters of the top as NAME=VALUE, for a block laid out at a reduced size).
+# (parameters of the top as NAME=VALUE, for a block laid out at a reduced size). With SYN_UNITS
+# set, logic is still optimised across modules, but the netlist keeps every module and its cells,
+# so that they can be counted by unit.
 
 lassign $argv top file_list sdc_file out_dir
 if {$out_dir eq ""} {
@@ -12,24 +14,33 @@ if {$out_dir eq ""} {
 }
 file mkdir $out_dir
 
-# Read the file list
+# Read the file list, and the lists it names with -f
 set sources {}
 set include_dirs {}
-set list_channel [open $file_list r]
-foreach line [split [read $list_channel] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
-    continue
-  }
-  if {[regexp {^\+incdir\+(.*)$} $line -> dirs]} {
-    foreach dir [split [string trimright $dirs +] +] {
-      lappend include_dirs $dir
+proc read_file_list {file_list} {
+  upvar #0 sources sources include_dirs include_dirs
+  set list_channel [open $file_list r]
+  set lines [split [read $list_channel] "\n"]
+  close $list_channel
+  foreach line $lines {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
     }
-  } else {
-    lappend sources $line
+    if {[regexp {^\+incdir\+(.*)$} $line -> dirs]} {
+      foreach dir [split [string trimright $dirs +] +] {
+        if {[lsearch -exact $include_dirs $dir] < 0} {
+          lappend include_dirs $dir
+        }
+      }
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      read_file_list $nested
+    } else {
+      lappend sources $line
+    }
   }
 }
-close $list_channel
+read_file_list $file_list
 puts "synth: $top from [llength $sources] files of $file_list"
 
 # Libraries and technology
@@ -62,6 +73,10 @@ if {[info exists env(SYN_PARAMS)]} {
   }
 }
 read_rtl {*}$read_options $sources
+if {[info exists env(SYN_UNITS)] && $env(SYN_UNITS) ne ""} {
+  puts "synth: optimizing across units, cells grouped by module"
+  set_keep_hierarchy -all -across
+}
 link_design $top
 read_sdc $sdc_file
 
@@ -73,6 +88,7 @@ synthesize -effort medium -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
 report_cell_usage -flat > $out_dir/cells.txt
+report_cell_usage > $out_dir/cells_by_module.txt
 report_memories > $out_dir/memories.txt
 report_wns -digits 1 > $out_dir/wns.txt
 report_tns -digits 1 > $out_dir/tns.txt

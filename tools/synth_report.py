@@ -21,6 +21,8 @@ UNITS = [
     ("u_rst_sync", "reset"),
 ]
 MACRO = re.compile(r"^\s*(fake(?:ram7|ram|regfile)_\d+x\d+)\s+(\S+)")
+INSTANCE = re.compile(r"^\s+(\S+)\s+(\\\S+|[A-Za-z_][\w$\[\].]*)\s*\($")
+FLOP = re.compile(r"^(ASYNC_)?DFF|^SDF|^DHL|^DLL")
 
 
 def fail(message):
@@ -34,9 +36,15 @@ def read(path):
     return path.read_text()
 
 
-def unit_of(name, top):
+def unit_of(name, top, split=()):
     if top != "rb_top":
-        return top
+        parts = name.split("/")
+        if len(parts) == 1:
+            return top
+        unit = parts[0]
+        if unit in split and len(parts) > 2:
+            unit = f"{unit}/{parts[1]}"
+        return unit
     parts = name.split(".")
     lane = parts[0][-1] if parts[0].startswith("u_lane") else None
     for part in parts[:3]:
@@ -47,7 +55,7 @@ def unit_of(name, top):
 
 
 def family(pin):
-    register = re.sub(r"\$_[A-Z0-9_]+$", "", pin.rsplit("/", 1)[0])
+    register = re.sub(r"\$_[A-Z0-9_]+(/\w+)?$", "", pin)
     return re.sub(r"\[\d+\]", "[*]", register)
 
 
@@ -78,12 +86,78 @@ def parse_paths(text):
     return paths
 
 
+def read_modules(text):
+    """Instances of each module of a hierarchical netlist, as (type, name) pairs."""
+    modules = {}
+    body = None
+    for line in text.splitlines():
+        if line.startswith("module "):
+            body = modules.setdefault(line.split()[1].split("(")[0], [])
+        elif line.startswith("endmodule"):
+            body = None
+        elif body is not None:
+            match = INSTANCE.match(line)
+            if match:
+                body.append((match.group(1), match.group(2).lstrip("\\")))
+    return modules
+
+
+def tally(modules, module, memo):
+    """Cells, registers and macros by type of one module and everything below it."""
+    if module in memo:
+        return memo[module]
+    cells, registers, macros = 0, 0, collections.Counter()
+    for kind, _ in modules[module]:
+        if kind in modules:
+            below = tally(modules, kind, memo)
+            cells += below[0]
+            registers += below[1]
+            macros += below[2]
+        elif MACRO.match(f" {kind} x"):
+            macros[kind] += 1
+        else:
+            cells += 1
+            registers += bool(FLOP.match(kind))
+    memo[module] = (cells, registers, macros)
+    return memo[module]
+
+
+def base_name(module):
+    return re.sub(r"(__[0-9a-f]+)?(\$\d+)?$", "", module)
+
+
+def census(modules, top, split):
+    """Rows of the unit table: the top's own cells, each instance below it, and one level
+    further for the instances named in split."""
+    memo = {}
+    rows = []
+    own = [(kind, name) for kind, name in modules[top] if kind not in modules]
+    glue = tally({**modules, "": own}, "", {})
+    for kind, name in modules[top]:
+        if kind not in modules:
+            continue
+        rows.append((0, name, base_name(kind), tally(modules, kind, memo)))
+        if name in split:
+            inner = [(k, n) for k, n in modules[kind] if k not in modules]
+            rows.append((1, f"{name}/(own logic)", base_name(kind), tally({**modules, "": inner}, "", {})))
+            for child_kind, child in modules[kind]:
+                if child_kind in modules:
+                    rows.append((1, f"{name}/{child}", base_name(child_kind),
+                                 tally(modules, child_kind, memo)))
+    rows.append((0, "(top logic)", top, glue))
+    return rows, tally(modules, top, memo)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run_dir", type=Path)
     parser.add_argument("--top", default="rb_top")
     parser.add_argument("--log", type=Path, required=True)
     parser.add_argument("--worst", type=int, default=20)
+    parser.add_argument("--units", action="store_true",
+                        help="count cells, registers and macros by instance of a hierarchical netlist")
+    parser.add_argument("--split", nargs="*", default=[],
+                        help="instances of the top whose own instances get rows too")
     args = parser.parse_args()
     run = args.run_dir
     print(f"synth report: reading {run}")
@@ -104,8 +178,9 @@ def main():
         fail("timing_wns.txt has no worst or total slack")
     paths = parse_paths(read(run / "timing_paths.txt"))
 
+    netlist = read(run / f"{args.top}.v")
     macros = collections.Counter()
-    for line in read(run / f"{args.top}.v").splitlines():
+    for line in netlist.splitlines():
         match = MACRO.match(line)
         if match:
             macros[match.group(1)] += 1
@@ -125,7 +200,28 @@ def main():
     ranked = sorted(worst.values(), key=lambda p: p["slack"])[:args.worst]
     by_unit = collections.defaultdict(list)
     for path in ranked:
-        by_unit[unit_of(path["end"], args.top)].append(path)
+        by_unit[unit_of(path["end"], args.top, args.split)].append(path)
+
+    unit_lines = []
+    if args.units:
+        modules = read_modules(netlist)
+        if args.top not in modules:
+            fail(f"the netlist has no module {args.top}")
+        rows, total = census(modules, args.top, args.split)
+        if total[1] != int(results["registers"]):
+            fail(f"the unit table counts {total[1]} registers, results.txt {results['registers'].strip()}")
+        if total[0] + sum(total[2].values()) != int(results["cells"]):
+            fail(f"the unit table counts {total[0]} cells and {sum(total[2].values())} macros,"
+                 f" results.txt {results['cells'].strip()} cells")
+        # Macro lines of a hierarchical netlist name each module once, so count by instance.
+        macros = total[2]
+        unit_lines.append("Cells, registers and macros by unit (cells without the macros)")
+        unit_lines.append(f"  {'instance':34s} {'module':22s} {'cells':>8s} {'registers':>10s}  macros")
+        for depth, name, module, (cells, registers, unit_macros) in rows + [(0, "total", "", total)]:
+            macro_text = ", ".join(f"{count} x {kind}" for kind, count in sorted(unit_macros.items()))
+            label = ("  " * depth + name)[:34]
+            unit_lines.append(f"  {label:34s} {module:22s} {cells:8d} {registers:10d}  {macro_text or '-'}")
+        unit_lines.append("")
 
     out = []
     out.append(f"Synthesis of {args.top} at the slow corner (clock 2780 ps)")
@@ -137,6 +233,7 @@ def main():
     out.append(f"slack, ideal, unbuffered    {results['worst'].split()[-1]} ps (before buffering wide nets)")
     out.append(f"slack, buffered, no wires   {wns.group(1)} ps, total negative {tns.group(1)} ps")
     out.append("")
+    out.extend(unit_lines)
     out.append("Macros")
     for name, count in sorted(macros.items()):
         out.append(f"  {count:5d}  {name}")
