@@ -54,7 +54,10 @@ def unit_of(name, top, split=()):
     return "top"
 
 
-def family(pin):
+def family(pin, hierarchical=False):
+    # A flat netlist has no / in its names but before a pin, a hierarchical one between levels.
+    if not hierarchical:
+        pin = pin.rsplit("/", 1)[0]
     register = re.sub(r"\$_[A-Z0-9_]+(/\w+)?$", "", pin)
     return re.sub(r"\[\d+\]", "[*]", register)
 
@@ -194,7 +197,7 @@ def main():
 
     worst = {}
     for path in paths:
-        key = (family(path["start"]), family(path["end"]))
+        key = (family(path["start"], args.units), family(path["end"], args.units))
         if key not in worst or path["slack"] < worst[key]["slack"]:
             worst[key] = path
     ranked = sorted(worst.values(), key=lambda p: p["slack"])[:args.worst]
@@ -250,7 +253,8 @@ def main():
         out.append(f"  {unit}")
         for path in by_unit[unit]:
             out.append(f"    {path['slack']:8.1f} ps  depth {path['depth']:3d}"
-                       f" (+{path['buffers']} buf)  {family(path['start'])} -> {family(path['end'])}")
+                       f" (+{path['buffers']} buf)  {family(path['start'], args.units)}"
+                       f" -> {family(path['end'], args.units)}")
     report = "\n".join(out) + "\n"
     (run / "report.txt").write_text(report)
     print(report, end="")
