@@ -219,11 +219,11 @@ def main():
         # Macro lines of a hierarchical netlist name each module once, so count by instance.
         macros = total[2]
         unit_lines.append("Cells, registers and macros by unit (cells without the macros)")
-        unit_lines.append(f"  {'instance':34s} {'module':22s} {'cells':>8s} {'registers':>10s}  macros")
+        unit_lines.append(f"  {'instance':42s} {'module':22s} {'cells':>8s} {'registers':>10s}  macros")
         for depth, name, module, (cells, registers, unit_macros) in rows + [(0, "total", "", total)]:
             macro_text = ", ".join(f"{count} x {kind}" for kind, count in sorted(unit_macros.items()))
-            label = ("  " * depth + name)[:34]
-            unit_lines.append(f"  {label:34s} {module:22s} {cells:8d} {registers:10d}  {macro_text or '-'}")
+            label = "  " * depth + name
+            unit_lines.append(f"  {label:42s} {module:22s} {cells:8d} {registers:10d}  {macro_text or '-'}")
         unit_lines.append("")
 
     out = []
