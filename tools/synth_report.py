@@ -41,9 +41,9 @@ def unit_of(name, top, split=()):
         parts = name.split("/")
         if len(parts) == 1:
             return top
-        unit = parts[0]
-        if unit in split and len(parts) > 2:
-            unit = f"{unit}/{parts[1]}"
+        unit, level = parts[0], 1
+        while unit in split and level < len(parts) - 1:
+            unit, level = f"{unit}/{parts[level]}", level + 1
         return unit
     parts = name.split(".")
     lane = parts[0][-1] if parts[0].startswith("u_lane") else None
@@ -130,24 +130,28 @@ def base_name(module):
 
 
 def census(modules, top, split):
-    """Rows of the unit table: the top's own cells, each instance below it, and one level
-    further for the instances named in split."""
+    """Rows of the unit table: each instance below the top, the instances below those named in
+    split (by path, levels joined by /), and the own cells of each module that is split."""
     memo = {}
     rows = []
-    own = [(kind, name) for kind, name in modules[top] if kind not in modules]
-    glue = tally({**modules, "": own}, "", {})
-    for kind, name in modules[top]:
-        if kind not in modules:
-            continue
-        rows.append((0, name, base_name(kind), tally(modules, kind, memo)))
-        if name in split:
-            inner = [(k, n) for k, n in modules[kind] if k not in modules]
-            rows.append((1, f"{name}/(own logic)", base_name(kind), tally({**modules, "": inner}, "", {})))
-            for child_kind, child in modules[kind]:
-                if child_kind in modules:
-                    rows.append((1, f"{name}/{child}", base_name(child_kind),
-                                 tally(modules, child_kind, memo)))
-    rows.append((0, "(top logic)", top, glue))
+
+    def own_row(depth, path, kind):
+        inner = [(k, n) for k, n in modules[kind] if k not in modules]
+        rows.append((depth, f"{path}/(own logic)" if path else "(top logic)", base_name(kind),
+                     tally({**modules, "": inner}, "", {})))
+
+    def walk(depth, prefix, kind):
+        for child_kind, child in modules[kind]:
+            if child_kind not in modules:
+                continue
+            path = f"{prefix}/{child}" if prefix else child
+            rows.append((depth, path, base_name(child_kind), tally(modules, child_kind, memo)))
+            if path in split:
+                own_row(depth + 1, path, child_kind)
+                walk(depth + 1, path, child_kind)
+
+    walk(0, "", top)
+    own_row(0, "", top)
     return rows, tally(modules, top, memo)
 
 
@@ -160,7 +164,7 @@ def main():
     parser.add_argument("--units", action="store_true",
                         help="count cells, registers and macros by instance of a hierarchical netlist")
     parser.add_argument("--split", nargs="*", default=[],
-                        help="instances of the top whose own instances get rows too")
+                        help="instances, by path, whose own instances get rows too")
     args = parser.parse_args()
     run = args.run_dir
     print(f"synth report: reading {run}")
@@ -222,7 +226,7 @@ def main():
         unit_lines.append(f"  {'instance':42s} {'module':22s} {'cells':>8s} {'registers':>10s}  macros")
         for depth, name, module, (cells, registers, unit_macros) in rows + [(0, "total", "", total)]:
             macro_text = ", ".join(f"{count} x {kind}" for kind, count in sorted(unit_macros.items()))
-            label = "  " * depth + name
+            label = "  " * depth + name.rsplit("/", 1)[-1] if depth else name
             unit_lines.append(f"  {label:42s} {module:22s} {cells:8d} {registers:10d}  {macro_text or '-'}")
         unit_lines.append("")
 
