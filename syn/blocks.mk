@@ -15,4 +15,4 @@ LDPC_SYN_LIST ?= rtl/rb_ldpc.f
 LDPC_SYN_SDC ?= syn/rb_ldpc.sdc
 LDPC_SYN_BUILD ?= $(SYN_BUILD)/rb_ldpc
 SYN_UNITS_rb_ldpc ?= 1
-LDPC_SYN_SPLIT ?= g_core[0].u_core g_core[1].u_core
+LDPC_SYN_SPLIT ?= g_core[0].u_core g_core[0].u_core/u_wb g_core[1].u_core g_core[1].u_core/u_wb
