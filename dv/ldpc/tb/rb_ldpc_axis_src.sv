@@ -24,7 +24,12 @@ module rb_ldpc_axis_src
   bit                  stop_request = 0;
   longint              clock = 0;
 
+  // With +schedule_ps, header p is not offered before p times that period from the start of play.
+  longint              schedule_ps = 0;
+  longint              play_start = 0;
+
   initial begin
+    void'($value$plusargs("schedule_ps=%d", schedule_ps));
     tvalid = 1'b0;
     tdata  = '0;
     tlast  = 1'b0;
@@ -44,19 +49,16 @@ module rb_ldpc_axis_src
     ok = read_case_file(path, lines);
     if (!ok) errors++;
     foreach (lines[n]) begin
-      longint last;
+      bit last;
       bit [127:0] data;
+      bit [127:0] unused;
       split_words(lines[n].text, words);
-      if (words.size() != 2 || !parse_range(
-              words[0], 0, 1, last
-          ) || !parse_beat(
-              words[1], data
-          )) begin
+      if (!parse_beat_line(words, 1'b0, last, data, unused)) begin
         fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
         ok = 0;
         break;
       end
-      beat_last.push_back(last != 0);
+      beat_last.push_back(last);
       beat_data.push_back(data);
     end
     if (ok && beat_data.size() == 0) begin
@@ -75,10 +77,18 @@ module rb_ldpc_axis_src
     beats_sent = 0;
     packets_sent = 0;
     while (rst_n !== 1'b1) @(posedge clk);
+    play_start = clock;
+    if (schedule_ps > 0) begin
+      $display("source: schedule from clock %0d, a header every %0d ps", play_start, schedule_ps);
+    end
     for (int n = 0; n < beat_data.size() && !stop_request; n++) begin
       int stalls;
       random_state = rb_tb_pkg::next_random(random_state);
       if (n > 0 && int'(random_state % 100) < idle_percent) begin
+        tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      while (header && (clock - play_start) * 2 * HalfPeriodPs < packets_sent * schedule_ps) begin
         tvalid <= 1'b0;
         @(posedge clk);
       end
