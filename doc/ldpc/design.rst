@@ -389,8 +389,9 @@ Code table and profiles
 
 Each profile has its ``PROF_CFG``, ``PROF_DEC`` and ``PROF_CTRL`` fields in registers and a busy
 count, which rises with ``hdr_accept`` and falls with ``st_depart`` for its profile and holds when
-both come in one clock. The count is at most ``QUEUE_DEPTH`` + 1 (every order queue entry and the
-packet that is loading). ``PROF_BUSY`` shows the counts that are not zero.
+both come in one clock. The count is at most ``QUEUE_DEPTH`` + 5 (every order queue entry, the
+packet that is loading and up to four status beats in the output unit's buffer, whose entries
+have left the queue). ``PROF_BUSY`` shows the counts that are not zero.
 
 A write to ``PROF_CFG`` also stores the profile's packet length in LLR beats, ⌈nb·Z/16⌉, and
 its k, so that the input unit only selects them at a header and no multiplier sits behind the

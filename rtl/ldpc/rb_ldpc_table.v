@@ -34,8 +34,9 @@ module rb_ldpc_table #(
   `include "rb_ldpc_defs.vh"
   `include "rb_ldpc_regs.vh"
 
-  // A profile holds at most the packet that is loading and every packet in the order queue.
-  localparam BUSY_W = $clog2(QUEUE_DEPTH + 2);
+  // A profile holds at most the packet that is loading, every packet in the order queue and four
+  // status beats in the output buffer.
+  localparam BUSY_W = $clog2(QUEUE_DEPTH + 6);
   localparam COPY_DEPTH = LDPC_PROFILES * LDPC_ENTRIES;
 
   // access decode
