@@ -719,7 +719,8 @@ and ``make <case>.lane-sim`` run one case and fail on a mismatch.
 Unit testbenches
 ----------------
 
-Only the decoder, the CRC engine and the record unit get a testbench of their own. Each is
+Only the decoder, the CRC engine, the record unit and the register block get a testbench of
+their own. Each is
 ``dv/tb/unit/<name>_tb.sv`` with its file list ``dv/tb/unit/<name>_tb.f``, takes ``+seed=N``,
 prints its progress and ends with ``PASS <name>``. ``make test`` builds and runs every file list it
 finds there in Verilator and in the simulator. A run passes only with exit status 0 and its PASS
@@ -772,6 +773,13 @@ target, and must be listed by name under Known issues below.
        ``RING_PROD``, ``RING_RSVD``, the published and error pulses and the ``DROPPED`` events at
        each quiet point, AXI4 handshake rules and no valid signal in reset, each channel's busy
        flag while it has a record in the unit, and four writes outstanding at least once
+   * - ``rb_reg`` (unit)
+     - the register block with every statistics port at the design guide's peak rate, all
+       starting in the same clock for eight periods of 2,048 clocks (704 events a period), the
+       summing ports posting from the highest channel down, and counter reads in every gap so
+       that the increments wait for the counter RAM
+     - all 640 counters against the counts of the stimulus, and the register checker's held
+       amounts, now counted from the ports, empty whenever the ports and queue are idle
    * - ``one_burst_r12``
      - one noiseless rate-1/2 message on channel 0 at 4 Msym/s
      - bit-exact record, latency; also run in the simulator
@@ -1490,13 +1498,13 @@ the make target that measured it. The README gives the same results in short.
      - ``make load`` (``load_alone``)
    * - full design at the slow corner, 2,780 ps clock
      - no negative slack
-     - +210 ps buffered without wires, no negative slack; the layout estimate misses by 1 ps
-       (see Known issues); 382,868 cells
+     - +164 ps buffered without wires, no negative slack; the layout estimate misses by 18 ps
+       (see Known issues); 386,039 cells
      - ``make synth``
    * - layout of every block at both corners, 2,780 ps clock
      - every net routed, no router DRC violation, no negative setup or hold slack
-     - 15 of 15 blocks met, worst setup slack +61.5 ps (``rb_car``), worst hold slack +4.1 ps
-       (``rb_par``)
+     - 15 of 15 blocks met, worst setup slack +87.5 ps (``rb_dec_sched``), worst hold slack
+       +4.1 ps (``rb_par``)
      - ``make pnr``
    * - routed netlist of every block against its RTL
      - equivalent
@@ -1538,14 +1546,14 @@ the make target that measured it. The README gives the same results in short.
        offset, no clock offset, 200 one-message bursts (50 on each of channels 3, 22, 41 and 60)
      - rms at most 25% above the floating-point receiver's on the same samples
      - mean −0.0054%, rms 0.0778% of the symbol rate (worst 0.189%), floating-point rms
-       0.0805% (ratio 0.97), 200 of 200 bursts compared
+       0.0796% (ratio 0.98), 200 of 200 bursts compared
      - ``make perf-freq``
    * - SNR field against the floating-point estimate on the same input samples, 4 Msym/s,
        40 one-message bursts a point at Es/N0 4, 7, 10, 13 and 16 dB, and 40 noiseless bursts
      - mean difference within 0.5 dB at every point, every noiseless burst at 0x1400 (20 dB)
-     - mean difference +0.05, +0.10, +0.18, +0.29 and +0.49 dB (standard deviation 0.21 to
-       0.64 dB); field means 3.88, 7.13, 10.25, 13.08 and 15.96 dB; 40 of 40 noiseless bursts at
-       0x1400
+     - mean difference +0.04, −0.01, +0.01, +0.01 and −0.02 dB (standard deviation 0.10 to
+       0.20 dB); field means 3.88, 7.13, 10.25, 13.08 and 15.96 dB, floating-point means 3.84,
+       7.14, 10.24, 13.07 and 15.98 dB; 40 of 40 noiseless bursts at 0x1400
      - ``make perf-snr``
    * - false bursts in noise alone at the AGC target level, 64 channels at 4 Msym/s, 2.5 ms each
      - at most 2 in 64 channel-ms
@@ -1560,18 +1568,27 @@ the make target that measured it. The README gives the same results in short.
      - ``make perf-idle``
 
 The performance targets ran on different states of the design. ``perf-false`` (seeds 1 and 2)
-and ``perf-detect`` (seed 1) ran on the current design. ``perf-mer``, ``perf-mer-1m``,
-``perf-snr``, ``perf-jitter``, ``perf-freq`` and ``perf-idle`` ran with the timing seed's drift
-term and the AGC hold, but before the RAM wrapper banked its deep arrays over 64-word register
-files, and have not run since. These six print the testbench's errors by kind without failing
-on them, unlike ``perf-detect`` and ``perf-false``.
+and ``perf-detect`` (seed 1) ran on the release 1.0 design. ``perf-mer``, ``perf-mer-1m``,
+``perf-snr``, ``perf-jitter``, ``perf-freq`` and ``perf-idle`` ran on the release 1.0 design with
+the banked RAM wrapper, before the scheduler's aging rule, the split of the carrier and header
+units and the move of the register block's held amounts into its checker. The split and the
+register change leave every unit boundary bit-exact (lane cases, ``make eqcheck``), and the
+scheduler change moves only the order and the time at which chunks are decoded, not the decoded
+bits, so the figures stand for release 1.1 too. The load figures (``make load``) ran with the
+aging rule.
 
-At Es/N0 16 dB the SNR field's mean lies 0.49 dB above the floating-point estimate, against a
-target of 0.5 dB, while it lies 0.04 dB below the true Es/N0. The margin shrank when the timing
-seed began to take back the loop's drift, which put the design's sampling closer to the symbol
-centre than before. The floating-point receiver's own timing seed does not take back its loop's
-pull-in, which is the suspected reason for its lower estimate at 13 and 16 dB. This is not
-confirmed.
+Every performance target fails on a testbench error other than the ones its design expects. Two
+kinds are allowed. The failed ``DETECTED`` reads of the case's final register reads, and the one
+error that reports them, are written on purpose so that the testbench prints every count. In
+``perf-snr`` the per-record SNR checks fail on noisy bursts, because the specification's
+0.125 dB range holds against the block's own matched-filter outputs and not against the
+floating-point receiver's, so the target uses the mean difference.
+
+The floating-point receiver's timing seed once moved the sampling by the detector's fraction
+alone and left the loop's pull-in in place, so it sampled off the symbol centre and its SNR
+estimate fell below the true Es/N0 at 13 and 16 dB (15.48 dB at 16 dB). Its seed now adds the
+pull-in since the window centre, limited to a quarter symbol, as the design guide's seed does,
+and its loop restarts its integrator at the move. Its estimate at 16 dB is now 15.98 dB.
 
 A full run of the suite with coverage (seed 1), made before ``register_sweep`` and
 ``back_to_back_stall`` joined it, measured 99.6% of the design's lines and 97.7% of its branches
@@ -1621,10 +1638,11 @@ be named here.
 - A timing seed that moves the sampling earlier than the interpolator's window allows is cut,
   and the timing loop must take up the rest of the move, less than one interpolant period (design
   guide, Timing).
-- ``perf-mer``, ``perf-mer-1m``, ``perf-snr``, ``perf-jitter``, ``perf-freq`` and ``perf-idle``
-  have not run since the RAM wrapper banked its deep arrays, and they do not fail on testbench
-  errors (Results).
-- ``perf-snr`` passes at Es/N0 16 dB by 0.01 dB (Results).
+- The receiver performance targets ran before the scheduler's aging rule, the unit split and the
+  register change of release 1.1, which do not change a decoded bit (Results).
+- The specification's floating-point baselines (3.50 dB, and 3.34 dB counting decoded bursts only)
+  were measured with the floating-point receiver's earlier timing seed. With its corrected seed
+  ``model-mer`` gives 3.53 dB and 3.46 dB. The targets keep the specification's figure.
 - The lane model cannot follow a write to ``AGC`` while channels run, and no lane case makes one
   (Lane testbench).
 - At ``LOCK_THR`` 0xFFFF a noiseless burst falls out of lock after nearly every payload symbol and
@@ -1648,28 +1666,44 @@ be named here.
   ``back_to_back_stall`` holds the write channels, and no unit testbench holds the parity unit's
   burst information (Mutants).
 - The register block's per-channel event sums hold only because of the event spacing that the
-  design guide derives (Statistics events). ``a_port_room`` and ``a_busy_bound`` check it in
-  every run, but no case drives every port at its peak at once.
-- The scheduler's wait bound is proved at four channels in accepted clocks, with at most two
-  descriptors posted by each other channel during a wait. At 64 channels it is checked in
-  simulation only, where that limit need not hold (Formal proofs).
+  design guide derives (Statistics events). ``rb_reg_tb`` drives every port at its peak at once in
+  one pattern (every port from the first clock, highest channel first), not in every pattern that
+  the spacing rules allow.
+- The scheduler's wait bound is proved at four channels in accepted clocks: a ready chunk within
+  181 and a due marker within 8, however often other channels post (``bound``, depth 2, with the
+  ``prove`` properties as assumptions). The chunk bound is loose, and the harness keeps its rule of
+  at most four waiting tickets per channel, counting tickets of aborted bursts. At 64 channels the
+  bound (18,721 and 68 accepted clocks) is checked in simulation only (Formal proofs).
+- The ``reach`` task does not show an aged head that is stuck behind an aborted burst calling its
+  channel's marker. A longer run reached that case at step 14, past the task's time.
 - The records proof holds at two channels and small index widths and does not prove progress.
   By the unit's rule a burst cut by a disable can count in ``DROPPED`` as well as in ``ABORTED``
   (Formal proofs).
-- ``make formal`` can fail on a heavily loaded machine. At a load average of 20 to 25 on eight
-  cores the scheduler's ``prove`` task ran into the 900 s limit per task.
+- ``make formal`` can fail on a heavily loaded machine. The scheduler's ``prove`` and ``bound``
+  tasks took 684 s and 710 s side by side at a load average of about 17 on eight cores, and both
+  passed the former 900 s limit per task at a load of about 23. The limit is now 1,800 s.
 - The carrier unit and the register block meet hold only with a second hold repair and a larger
   buffer budget, and hold buffers are about a third of their cells after layout (Synthesis and
   layout).
-- The synthesis estimate of the layout misses the full design's clock by 1 ps on the product of
-  the moment count and M4 in the header unit's SNR estimate. The same path has +210 ps once wide
-  nets are buffered, and the header unit meets the clock in its own layout (Synthesis and
-  layout).
+- The synthesis estimate of the layout misses the full design's clock by 18 ps on the product of
+  the moment count and M4 in the header unit's SNR estimate. The same path has +164 ps once wide
+  nets are buffered, and the header unit meets the clock in its own layout with +179.6 ps
+  (Synthesis and layout).
+- The scheduler's setup slack in its own layout fell from +361.6 ps to +87.5 ps with the aged-head
+  decision on its port path.
+- The routed register block was proved equal to its RTL before the ``ID`` register's version
+  changed to 1.1, a constant, and was not laid out again after that. ``make gate-reset`` and
+  ``make gate-top`` last ran on the release 1.0 netlist.
 - The layout slack of ``rb_sbuf``, the decoder units other than ``rb_dec_trace`` and
   ``rb_dec_flight``, and ``rb_rec`` was read from the first path group of the final report only.
   For every block but ``rb_ing``, ``rb_tim``, ``rb_det``, ``rb_car``, ``rb_hdr``,
   ``rb_dec_trace`` and ``rb_reg`` the routing of every net rests on the router's log alone
   (Synthesis and layout).
-- CI misses the half hour that it aims at. On two cores ``make lint test elab`` alone took about
-  74 minutes and the whole run 92 minutes at a load average of 5 to 31, most of it in the build of
-  the top-level testbench and its 37 cases in Verilator (Results).
+- CI misses the half hour that it aims at, and on two cores it misses 90 minutes. On two cores
+  ``make lint test elab`` alone took about 74 minutes and the whole run 92 minutes at a load
+  average of 5 to 31, most of it in the build of the top-level testbench and its 37 cases in
+  Verilator (Results). That run came before the LDPC pool's tests and the scheduler's longer
+  proofs joined CI.
+- Under random initial state a reset net that starts low never falls in Verilator, so the flops
+  behind it take their reset value only at the first clock edge. The port checkers therefore check
+  the outputs in reset from the second edge on.

@@ -481,9 +481,9 @@ The testbench's bound on headers outstanding at the ports was first 8, the order
 and ``ldpc_err_format`` failed it at ``SEED`` 2 and 3 with 9 outstanding while every output beat
 matched the model. That bound was stricter than the interface specification, which limits only the
 order queue. The LDPC design guide pops the queue when a packet's last beat enters the four-beat
-output buffer, so the bound is now 12. The same guide gives a profile's busy count as at most
-``QUEUE_DEPTH`` + 1, which leaves out the status beats in the output buffer. The testbench cannot
-see the counter, so this is not checked.
+output buffer, so the bound is now 12. A profile's busy count can therefore reach
+``QUEUE_DEPTH`` + 5, and its width now allows that. The testbench cannot see the counter, so the
+bound is not checked at the ports.
 
 ``rb_fifo_chk.c_full_push_pop`` cannot be reached in the pool, because neither the order queue
 nor the output buffer is pushed while full. It is listed in ``COVER_KNOWN`` for the demodulator
@@ -495,3 +495,32 @@ a ``CTRL`` value other than 1. A profile changed by an operation that is not tri
 may not be named by a packet until the next header trigger. Whether a profile is still busy when
 a traffic write reaches it is not modelled: the case sets ``W`` or ``WE`` from the timing it was
 built for (a packet of 10 iterations just loaded), and the testbench checks the answer.
+
+The pool's first-in, first-out property (every accepted packet yields exactly one output packet,
+in input order) is checked in every case and by the pool's checkers, but it has no formal proof
+yet. No deliberate test bugs of the pool are in the mutant table yet.
+
+The pool has been synthesized (``make ldpc-synth``) but not laid out, and no equivalence check of
+its netlist has run. Its clock target is met only before layout. The synthesis self-check reported
+one of 1,664 word groups as simulated rather than proved.
+
+The core evaluates the syndrome of a codeword after its last iteration rather than alongside the
+next codeword. It costs 104 to 164 clocks per codeword, within the budget of the LDPC plan.
+
+The core's checker reads two signals of the write-back unit by hierarchical name, so a rename
+inside ``rb_ldpc_core_wb`` breaks its bind.
+
+With the pool otherwise empty every packet goes to core 0, so ``ldpc_perf_cores`` shows core 1
+decoding only at full load. At 512 Mbit/s core 1 takes no rate-3/4 packet, because one core
+decodes that code at about 560 Mbit/s. The occupancy that ``make ldpc-perf-load`` prints counts
+the clocks with ``busy_o`` high, which includes a loaded codeword that waits.
+
+At offset 1, the reset value of ``PROF_DEC``, the rate-1/2 reference code's bit-true decoder lies
+0.28 dB above the floating-point decoder at 1% frame error rate on a 0.1 dB grid and 0.32 dB on a
+0.2 dB grid, at the 0.3 dB limit within its spread. The error-rate runs program offset 2 for that
+code (0.06 dB). The rate-2/3 reference code stalls 44 clocks in its 81 blocks an iteration,
+because its degree-5 information columns cannot avoid neighbouring layers. It is not one of the
+throughput codes.
+
+``scripts/coverage.py`` counts the LDPC files under the demodulator's ``common`` row, because its
+``rtl/*.v`` pattern matches ``rtl/ldpc/`` too.
