@@ -70,20 +70,12 @@ ldpc-elab:
 	$(call ELAB_RUN_FOR,rb_ldpc,$(LDPC_RTL_LIST))
 	@echo "elab: LDPC pool passed"
 
-# Verilator builds, one per testbench for all of its cases
-# $(1) top module, $(2) file list, $(3) binary
-define ldpc_build
-	@echo "build $(1) in Verilator"
-	@mkdir -p $(dir $(3))
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module $(1) -f $(2) --Mdir $(dir $(3)) -o $(notdir $(3)) \
-	  > $(dir $(3))build.log 2>&1 || { tail -n 20 $(dir $(3))build.log; exit 1; }
-endef
-
+# Verilator builds, one per testbench for all of its cases, with the Makefile's verilate
 $(LDPC_CORE_BIN): $(VL_TEST_DEPS) FORCE
-	$(call ldpc_build,rb_ldpc_core_tb,$(LDPC_CORE_TB_LIST),$@)
+	$(call verilate,rb_ldpc_core_tb,$(LDPC_CORE_TB_LIST),$(@D),$(@F))
 
 $(LDPC_TB_BIN): $(VL_TEST_DEPS) FORCE
-	$(call ldpc_build,rb_ldpc_tb,$(LDPC_TB_LIST),$@)
+	$(call verilate,rb_ldpc_tb,$(LDPC_TB_LIST),$(@D),$(@F))
 
 # Generate a case with the model: core.txt for a core case, the five files of a top-level case.
 # $(1) case name
