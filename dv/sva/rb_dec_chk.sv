@@ -151,6 +151,7 @@ module rb_dec_chk #(
   logic [  NCH-1:0] wait_ok;
   logic             pop_known;
   int               pop_model;
+  int               fill_head;
   logic             fill_aged;
   logic             fill_spare;
 
@@ -181,14 +182,18 @@ module rb_dec_chk #(
     // an aged fill head leaves first unless it waits for its channel's marker
     fill_aged  = 1'b0;
     fill_spare = 1'b0;
+    fill_head  = (fill_q.size() != 0) ? fill_q[0] : 0;
     if (fill_q.size() != 0 && fill_age == AGE) begin
-      int h;
-      h = fill_q[0];
-      fill_spare = !ref_valid[h][1] || ref_abort[h][1] || ref_queued[h] > int'(ref_arrived[h][1]);
-      fill_aged = !(ref_valid[h][0] && ref_abort[h][0] && !fill_spare);
+      fill_spare = !ref_valid[fill_head][1] || ref_abort[fill_head][1] ||
+          ref_queued[fill_head] > int'(ref_arrived[fill_head][1]);
+      fill_aged = !(ref_valid[fill_head][0] && ref_abort[fill_head][0] && !fill_spare);
     end
-    pop_model = (fill_aged || end_q.size() == 0) ?
-        (fill_q.size() != 0 ? fill_q[0] : -1) : end_q[0];
+    pop_model = -1;
+    if (fill_aged || end_q.size() == 0) begin
+      if (fill_q.size() != 0) pop_model = fill_head;
+    end else begin
+      pop_model = end_q[0];
+    end
   end
 
   // advance the reference with the lane events and the issue port
