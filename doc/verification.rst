@@ -1601,10 +1601,11 @@ at a load average of about 3 to 5 on eight cores, every task passed in about 7.5
 scheduler, and ``prove`` 27 s and ``cover`` 13 s for the records unit. The proofs of mutants 8
 and 13 take about 5 and 2 minutes of processor time.
 
-The last whole ``.ci/run`` on eight cores ran before the testbench builds were shared. In a clean
-clone with an empty ``HOME`` and four mutants at a time it took 51 minutes while other runs kept
-the load average at about 8 to 12: ``make lint test elab`` 1,814 s, ``make coverage`` 3 s, ``make
-formal`` 414 s and ``make mutants`` 846 s (24 killed, 6 proved equal).
+The last whole ``.ci/run`` on eight cores, with the builds shared and the LDPC pool's tests and
+the scheduler's new proofs in it, ran in a clean clone with an empty ``HOME`` at a load average of
+about 8 and took 22 minutes: ``make lint test elab`` 864 s (127 passed, 0 failed), ``make
+coverage`` 2 s (99.8% of lines, 98.9% of branches), ``make formal`` 297 s and ``make mutants``
+156 s (24 killed, 6 proved equal). Before the builds were shared the same run took 51 minutes.
 
 With the builds shared, ``.ci/run`` in a clean clone with an empty ``HOME``, held to two cores by
 ``taskset``, ran while other work kept the machine's load average between 5 and 31 on its eight
@@ -1699,11 +1700,11 @@ be named here.
   For every block but ``rb_ing``, ``rb_tim``, ``rb_det``, ``rb_car``, ``rb_hdr``,
   ``rb_dec_trace`` and ``rb_reg`` the routing of every net rests on the router's log alone
   (Synthesis and layout).
-- CI misses the half hour that it aims at, and on two cores it misses 90 minutes. On two cores
-  ``make lint test elab`` alone took about 74 minutes and the whole run 92 minutes at a load
-  average of 5 to 31, most of it in the build of the top-level testbench and its 37 cases in
-  Verilator (Results). That run came before the LDPC pool's tests and the scheduler's longer
-  proofs joined CI.
+- CI misses 90 minutes on two cores. There ``make lint test elab`` alone took about 74 minutes
+  and the whole run 92 minutes at a load average of 5 to 31, most of it in the build of the
+  top-level testbench and its 37 cases in Verilator (Results). That run came before the LDPC
+  pool's tests and the scheduler's longer proofs joined CI, so a run on two cores now will take
+  longer. On eight cores the whole run takes 22 minutes.
 - Under random initial state a reset net that starts low never falls in Verilator, so the flops
   behind it take their reset value only at the first clock edge. The port checkers therefore check
   the outputs in reset from the second edge on.
