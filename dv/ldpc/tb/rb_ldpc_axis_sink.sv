@@ -1,6 +1,5 @@
 // LDPC AXI4-Stream checking sink
 module rb_ldpc_axis_sink
-  import rb_tb_pkg::split_words;
   import rb_ldpc_tb_pkg::*;
 (
     input  logic         clk,
@@ -54,28 +53,9 @@ module rb_ldpc_axis_sink
 
   // Read out.txt; any line that is not a beat is an error.
   task automatic load(input string path, output bit ok);
-    case_line_t lines[$];
-    string words[$];
-    ok = read_case_file(path, lines);
-    if (!ok) errors++;
-    foreach (lines[n]) begin
-      bit last;
-      bit [127:0] data;
-      bit [127:0] mask;
-      split_words(lines[n].text, words);
-      if (!parse_beat_line(words, 1'b1, last, data, mask)) begin
-        fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
-        ok = 0;
-        break;
-      end
-      expected_last.push_back(last);
-      expected_data.push_back(data);
-      expected_mask.push_back(mask);
-    end
-    if (ok && expected_data.size() == 0) begin
-      fail($sformatf("%s holds no beat", path));
-      ok = 0;
-    end
+    string problem;
+    ok = read_beat_file(path, 1'b1, expected_last, expected_data, expected_mask, problem);
+    if (!ok) fail(problem);
     $display("sink: %0d beats expected from %s", expected_data.size(), path);
   endtask
 

@@ -1,6 +1,5 @@
 // LDPC AXI4-Stream packet source
 module rb_ldpc_axis_src
-  import rb_tb_pkg::split_words;
   import rb_ldpc_tb_pkg::*;
 (
     input  logic         clk,
@@ -47,27 +46,10 @@ module rb_ldpc_axis_src
 
   // Read in.txt; any line that is not a beat is an error.
   task automatic load(input string path, output bit ok);
-    case_line_t lines[$];
-    string words[$];
-    ok = read_case_file(path, lines);
-    if (!ok) errors++;
-    foreach (lines[n]) begin
-      bit last;
-      bit [127:0] data;
-      bit [127:0] unused;
-      split_words(lines[n].text, words);
-      if (!parse_beat_line(words, 1'b0, last, data, unused)) begin
-        fail($sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text));
-        ok = 0;
-        break;
-      end
-      beat_last.push_back(last);
-      beat_data.push_back(data);
-    end
-    if (ok && beat_data.size() == 0) begin
-      fail($sformatf("%s holds no beat", path));
-      ok = 0;
-    end
+    bit [127:0] unused[$];
+    string problem;
+    ok = read_beat_file(path, 1'b0, beat_last, beat_data, unused, problem);
+    if (!ok) fail(problem);
     $display("source: %0d beats from %s", beat_data.size(), path);
   endtask
 

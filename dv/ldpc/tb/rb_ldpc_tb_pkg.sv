@@ -83,6 +83,42 @@ package rb_ldpc_tb_pkg;
     return !with_mask || parse_beat(words[2], mask);
   endfunction
 
+  // Read a stream file (in.txt, or out.txt with masks) into its queues. False with the reason in
+  // problem when the file cannot be read, a line is not a beat, or it holds no beat.
+  function automatic bit read_beat_file(input string path, input bit with_mask, ref bit last[$],
+                                        ref bit [127:0] data[$], ref bit [127:0] mask[$],
+                                        output string problem);
+    case_line_t lines[$];
+    string words[$];
+    problem = "";
+    last.delete();
+    data.delete();
+    mask.delete();
+    if (!read_case_file(path, lines)) begin
+      problem = $sformatf("cannot open %s", path);
+      return 0;
+    end
+    foreach (lines[n]) begin
+      bit line_last;
+      bit [127:0] line_data;
+      bit [127:0] line_mask;
+      rb_tb_pkg::split_words(lines[n].text, words);
+      if (!parse_beat_line(words, with_mask, line_last, line_data, line_mask)) begin
+        problem =
+            $sformatf("%s line %0d cannot be parsed: %s", path, lines[n].number, lines[n].text);
+        return 0;
+      end
+      last.push_back(line_last);
+      data.push_back(line_data);
+      mask.push_back(line_mask);
+    end
+    if (data.size() == 0) begin
+      problem = $sformatf("%s holds no beat", path);
+      return 0;
+    end
+    return 1;
+  endfunction
+
   // Parse a decimal word within [low, high].
   function automatic bit parse_range(input string word, input longint low, input longint high,
                                      output longint value);
