@@ -20,6 +20,14 @@ set_input_delay -clock clk_port -min 50 $data_inputs
 set_output_delay -clock clk_port -max 900 [all_outputs]
 set_output_delay -clock clk_port -min 50 [all_outputs]
 
-# The reset input is asynchronous and released through the synchronizer, so its
-# path into the synchronizer flops is not timed.
-set_false_path -from [get_ports rst_n]
+# Leave the reset input untimed only where it enters the reset synchronizer. In the complete
+# design it is asynchronous, and only the synchronizer's flops see it. A unit laid out alone has
+# no synchronizer, and its rst_n carries the synchronizer's output, which is released on the
+# clock, so it keeps the port delays above and every flop behind it gets recovery and removal
+# checks.
+if {[llength [get_cells -quiet -hierarchical *u_rst_sync*]] > 0} {
+  puts "sdc: reset input enters the synchronizer, not timed"
+  set_false_path -from [get_ports rst_n]
+} else {
+  puts "sdc: reset input timed as a synchronous input"
+}
