@@ -33,7 +33,7 @@
 #define RB_LDPC_ID_VALUE            0x4C440001u
 #define RB_LDPC_CTRL_ENABLE         (1u << 0)
 #define RB_LDPC_STATUS_IDLE         (1u << 0)
-#define RB_LDPC_STATUS_CORE_BUSY(s) (((s) >> 4) & 0x3u)
+#define RB_LDPC_STATUS_CORE_BUSY(s) (((s) >> 4) & 0xFu)
 #define RB_LDPC_STATUS_QUEUE(s)     (((s) >> 8) & 0xFu)
 #define RB_LDPC_IRQ_PARITY_FAIL     (1u << 0)
 #define RB_LDPC_IRQ_FORMAT_ERR      (1u << 1)

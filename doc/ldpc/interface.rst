@@ -104,7 +104,7 @@ of block row (layer) l and block column c with shift s connects check r of the l
    * - offset
      - 0 to 3
    * - cores
-     - 2 (parameter ``CORES``)
+     - 1 to 4 (parameter ``CORES``, default 2)
    * - order queue
      - 8 packets (parameter ``QUEUE_DEPTH``)
 
@@ -239,6 +239,9 @@ access to an address that no register or table entry occupies completes with ``p
 reads 0 and changes nothing. A write to a read-only register completes with ``pslverr`` high and
 changes nothing.
 
+A write to ``CTRL``, ``IRQ_STATUS`` or ``IRQ_ENABLE`` takes effect at the end of its setup phase,
+and any other write at the end of the first clock of its access phase.
+
 .. list-table::
    :header-rows: 1
 
@@ -261,8 +264,8 @@ changes nothing.
      - ``STATUS``
      - RO
      - 0x1
-     - [0] ``IDLE``: no packet in the pool; [5:4] ``CORE_BUSY``: a core holds a codeword;
-       [11:8] ``QUEUE``: order queue entries
+     - [0] ``IDLE``: no packet in the pool; [CORES+3:4] ``CORE_BUSY``: one bit per core, set
+       while the core holds a codeword; [11:8] ``QUEUE``: order queue entries
    * - 0x000C
      - ``PROF_BUSY``
      - RO
@@ -367,6 +370,8 @@ while any cause that is set is also enabled.
 
 Requests that meet
 ------------------
+
+In this table a write is in the clock in which it takes effect (see Registers).
 
 .. list-table::
    :header-rows: 1
