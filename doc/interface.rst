@@ -223,6 +223,10 @@ The settings are read when a message's parity check starts. Change them only whi
 flight on any channel, or messages in flight may be checked with either setting. A burst is in
 flight from its detection until its last record is written or the burst is dropped or aborted.
 
+``PUNCT23`` and ``PUNCT34`` are read at a burst's header, for its payload length, and at every
+payload symbol. ``UW_LO`` and ``UW_HI`` are read at every detector output. Change them, like the
+CRC settings, only while no burst is in flight on any channel.
+
 Records
 -------
 
@@ -300,15 +304,16 @@ clocks of pipeline.
 
 The coarse frequency is the angle of D at the chosen output (see Detection) divided by 16
 symbols, in cycles per symbol with 16 fraction bits, from −2048 to 2047 (±1/32 cycle per
-symbol). Against the burst's true carrier offset in cycles per symbol, times 65536, it is within
-±197 (0.3% of the symbol rate) for a noiseless burst and within ±262 (0.4%) at Es/N0 10 dB. The
-five-bit samples limit a noiseless burst: their rounding can turn each segment sum by at most
-about 0.1 rad, which moves the estimate by at most about 0.21% of the symbol rate. At 10 dB,
-noise adds a standard deviation of about 0.026%. The bounds assume that the AGC gain at the UW
-is at most 1.15 times its settled value, so that the matched-filter output stays below the
-quantizer's limit. Input within the AGC hold level leaves the gain unchanged, so a silent stretch
-before the burst does not raise it. At Es/N0 2 dB the error has no useful bound per burst. Its
-standard deviation was 0.0805% of the symbol rate (``perf-freq``).
+symbol). For a true carrier offset within ±1% of the symbol rate, it is within ±197 of that
+offset in cycles per symbol times 65536 (0.3% of the symbol rate) for a noiseless burst and
+within ±262 (0.4%) at Es/N0 10 dB. The five-bit samples limit a noiseless burst: their rounding
+can turn each segment sum by at most about 0.1 rad, which moves the estimate by at most about
+0.21% of the symbol rate. At 10 dB, noise adds a standard deviation of about 0.026%. The bounds
+assume that the AGC gain at the UW is at most 1.15 times its settled value, so that the
+matched-filter output stays below the quantizer's limit. Input within the AGC hold level leaves
+the gain unchanged, so a silent stretch before the burst does not raise it. At Es/N0 2 dB the
+error has no useful bound per burst. Its standard deviation was 0.0805% of the symbol rate
+(``perf-freq``).
 
 Descriptor ring
 ---------------
@@ -587,8 +592,10 @@ registers, so it follows a write of ``IRQ_STATUS`` or ``IRQ_ENABLE`` in the firs
 write's APB access completes. A cause that is set in the same clock as a W1C write clears it stays
 set. The ``RECORDS`` cause is set when the records published since it was last cleared reach
 ``IRQ_COAL`` count, or when the timer has run for its programmed number of clocks since the first
-record published after the last clear. A record is published in the clock after the handshake of
-its OKAY write response, and ``RECORDS`` is set in the clock after that.
+record published after the last clear. A record published in the clock in which a write of 1 to
+``RECORDS`` completes counts after the clear. A record is published in the first clock in which
+``RING_PROD`` counts it, the clock after the handshake of its OKAY write response, and ``RECORDS``
+reads set from the clock after that.
 
 .. list-table:: Per-channel registers, channel c at 0x1000 + 16·c
    :header-rows: 1
@@ -801,7 +808,7 @@ Detection
    phase are taken at the output of the largest abs(D) among those five whose segment powers
    are all above the floor, the earliest one if two are equal.
 
-   The floor stops declarations on windows that are partly silent. Where a payload is followed
+   The floor stops declarations on windows with a silent segment. Where a payload is followed
    by input samples of exactly zero, a window can hold the payload's last symbols in its older
    segments and zeros in the newer ones. Its ratio does not fall with the number of empty
    segments, and random data clears the threshold now and then. At the AGC target a noiseless
@@ -822,9 +829,14 @@ Detection
    has a power of 0, so with any floor value a window with an empty segment never crosses, and a
    channel that receives only zeros never declares a burst.
 
+   A window whose newest segment holds a payload's last symbols can still cross, so a
+   declaration can follow a burst. Its header then usually fails and counts in ``NO_HEADER`` or
+   ``RESERVED``, and it takes a burst sequence number.
+
 Header quality
    With the 32 header soft values s_j and the largest Hadamard coefficient magnitude C, the header
-   is accepted when C^2 ≥ (q / 256)·32·Σ s_j^2.
+   is accepted when Σ s_j^2 is not zero and C^2 ≥ (q / 256)·32·Σ s_j^2. On a tie the coefficient
+   with the lowest value of *h5:h1* is taken.
 
 Timing loop
    Once per symbol the loop forms the Gardner error e = I_m·(I_k+1 − I_k) + Q_m·(Q_k+1 − Q_k) from
@@ -896,7 +908,9 @@ SNR estimate
    - The record's SNR field (bytes 52 to 53, Es/N0 in dB with 8 fraction bits) takes the header
      symbols whose window lies after the move and the first 96 payload symbols, so K is between
      96 and 128. The field is E limited to −10.00 dB (0xF600) and +20.00 dB (0x1400). A
-     noiseless burst reads 0x1400.
+     noiseless burst whose symbols are sampled at their centres reads 0x1400. One sampled off
+     centre, after a cut timing seed or on the first burst after an enable far from the AGC
+     target, reads less.
    - The soft scale takes the header symbols sent after the timing seed took effect (K at most
      32), because it must be ready before the first payload symbol. S is first raised to at least
      M2/4, N = M2 − S is raised to at least M2/1024, and the payload's soft values are the
