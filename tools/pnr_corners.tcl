@@ -43,3 +43,31 @@ foreach corner {WC BC} {
   set hold [worst_slack -min -corner $corner]
   puts [format "pnr corner %s setup %.2f hold %.2f" $corner $setup $hold]
 }
+
+# Report the worst recovery and removal slack of each corner at the asynchronous reset pins,
+# which the setup and hold figures above include. A block without such pins says so.
+proc async_slack {ends delay corner} {
+  set report [file join $::results async_$delay\_$corner.rpt]
+  report_checks -path_delay $delay -to $ends -corner $corner -format end -digits 2 > $report
+  set channel [open $report r]
+  set text [read $channel]
+  close $channel
+  file delete $report
+  if {![regexp -line {^\S+/\S+\s+\(\S+\)\s+-?[0-9.]+\s+-?[0-9.]+\s+(-?[0-9.]+)\s+\((MET|VIOLATED)\)} \
+      $text -> slack]} {
+    puts "pnr async: no $delay check found at $corner"
+    exit 1
+  }
+  return $slack
+}
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] == 0} {
+  puts "pnr async: no asynchronous reset pins"
+} else {
+  foreach corner {WC BC} {
+    set recovery [async_slack $async_pins max $corner]
+    set removal [async_slack $async_pins min $corner]
+    puts [format "pnr async %s pins %d recovery %.2f removal %.2f" $corner [llength $async_pins] \
+      $recovery $removal]
+  }
+}

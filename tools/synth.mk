@@ -61,7 +61,7 @@ PNR_CORNERS_RUN = PNR_RESULTS=$(SYN_BUILD)/$(1)/flow/results/asap7/$(1)/base \
 	PNR_WC_LIBS="$(PNR_WC_LIBS)" PNR_BC_LIBS="$(PNR_BC_LIBS)" \
 	timeout $(SYN_TIMEOUT) $(PNR_TOOL) -threads $(SYN_THREADS) -exit tools/pnr_corners.tcl \
 	> $(SYN_BUILD)/$(1)/flow/corners.log 2>&1 || { tail -20 $(SYN_BUILD)/$(1)/flow/corners.log; exit 1; }; \
-	grep -E "^pnr (corner|nets)" $(SYN_BUILD)/$(1)/flow/corners.log; \
+	grep -E "^pnr (corner|nets|async)" $(SYN_BUILD)/$(1)/flow/corners.log; \
 	grep -qE "^pnr nets [0-9]+ with two or more pins, unrouted 0$$" $(SYN_BUILD)/$(1)/flow/corners.log || \
 	  { echo "pnr: $(1) has unrouted nets"; exit 1; }
 
