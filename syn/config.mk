@@ -48,6 +48,14 @@ export POST_CTS_TCL = $(RB_HOME)/syn/hold_repair.tcl
 export RB_HOLD_BUFFER_PERCENT = 50
 endif
 
+# Repair hold in the parity unit the same way, with up to 50 %. With its reset input timed,
+# removal adds the reset pins of 1,525 flops to the ends that need hold buffers. With the default
+# limit the repair stopped at its limit and left 1,333 ends short by up to 12.8 ps.
+ifeq ($(DESIGN_NAME),rb_par)
+export POST_CTS_TCL = $(RB_HOME)/syn/hold_repair.tcl
+export RB_HOLD_BUFFER_PERCENT = 50
+endif
+
 # Repair hold in the register block the same way, with up to 60 %. The APB write data reaches
 # some 6,000 registers there, and the port clock has one latency over both corners, so these
 # inputs read about 100 ps early at WC. With the default limit both repairs of the flow stopped
