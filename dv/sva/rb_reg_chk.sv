@@ -180,17 +180,18 @@ module rb_reg_chk #(
     ));
   endproperty
 
-  // ring restarts only from idle
+  // ring restarts only from idle, in the clock that the enable write completes
   property p_ring_start;
-    @(posedge clk) disable iff (!rst_n) ring_start |-> ring_enable && $past(
-        ring_idle && !ring_enable
-    );
+    @(posedge clk) disable iff (!rst_n)
+      ring_start |-> psel && penable && pready && ring_idle && !ring_enable ##1 ring_enable;
   endproperty
 
   property p_ring_rise;
     @(posedge clk) disable iff (!rst_n) $rose(
         ring_enable
-    ) |-> ring_start;
+    ) |-> $past(
+        ring_start
+    );
   endproperty
 
   genvar c;
@@ -261,11 +262,11 @@ module rb_reg_chk #(
 
   a_ring_start :
   assert property (p_ring_start)
-  else $error("ring start while not idle or already enabled");
+  else $error("ring start outside a completing write, while not idle or already enabled");
 
   a_ring_rise :
   assert property (p_ring_rise)
-  else $error("ring enabled without a start pulse");
+  else $error("ring enabled without a start pulse in the clock before");
 
   c_two_grants :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(st_valid) > 2);

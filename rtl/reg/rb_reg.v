@@ -103,6 +103,7 @@ module rb_reg #(
   wire stat_ready;
   reg acc_stat_q;
   reg acc_write_q;
+  reg acc_ring_ctrl_q;
   reg stat_busy_q;
   reg stat_done_q;
   wire stat_done;
@@ -127,15 +128,17 @@ module rb_reg #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_ready_q <= 1'b0;
-      acc_stat_q  <= 1'b0;
+      acc_stat_q <= 1'b0;
       acc_write_q <= 1'b0;
+      acc_ring_ctrl_q <= 1'b0;
       stat_busy_q <= 1'b0;
       stat_done_q <= 1'b0;
     end else begin
       apb_ready_q <= stat_ready;
       if (setup) begin
-        acc_stat_q  <= st_counter;
+        acc_stat_q <= st_counter;
         acc_write_q <= pwrite;
+        acc_ring_ctrl_q <= pwrite && addr == RB_REG_RING_CTRL;
       end
       if (complete) begin
         stat_busy_q <= 1'b0;
@@ -171,7 +174,6 @@ module rb_reg #(
   reg [RING_BASE_HI_W-1:0] ring_base_hi_q;
   reg [RB_RING_IDX_W-1:0] ring_size_q;
   reg ring_enable_q;
-  reg ring_start_q;
   reg [RB_RING_IDX_W-1:0] ring_cons_q;
   reg [LANE_ERR_W-1:0] lane_err0_q;
   reg [LANE_ERR_W-1:0] lane_err1_q;
@@ -180,8 +182,11 @@ module rb_reg #(
   wire [RB_CRC_DEG_W-1:0] degree_wdata = pwdata[RB_CRC_DEG_W-1:0];
   wire degree_ok = degree_wdata >= CRC_DEG_MIN && degree_wdata <= CRC_DEG_MAX;
 
-  // Restart the ring only from idle, and ignore the enable otherwise.
-  wire ring_ctrl_write = write && addr == RB_REG_RING_CTRL;
+  // Restart the ring only from idle, and ignore the enable otherwise. The start leaves in the
+  // clock that the write completes, so that the next access already reads the cleared ring. Its
+  // address is decoded in the setup clock, and it skips the counter handshake, which no other
+  // register waits for, to keep the path from the APB inputs to the start output short.
+  wire ring_ctrl_write = access && apb_ready_q && acc_ring_ctrl_q;
   wire ring_start = ring_ctrl_write && pwdata[0] && !ring_enable_q && rc_ring_idle_i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -206,7 +211,6 @@ module rb_reg #(
       ring_base_hi_q <= {RING_BASE_HI_W{1'b0}};
       ring_size_q    <= {RB_RING_IDX_W{1'b0}};
       ring_enable_q  <= 1'b0;
-      ring_start_q   <= 1'b0;
       ring_cons_q    <= {RB_RING_IDX_W{1'b0}};
     end else begin
       if (write && addr == RB_REG_UW_LO) uw_lo_q <= pwdata;
@@ -232,7 +236,6 @@ module rb_reg #(
       if (write && addr == RB_REG_RING_SIZE) ring_size_q <= pwdata[RB_RING_IDX_W-1:0];
       if (ring_ctrl_write && !pwdata[0]) ring_enable_q <= 1'b0;
       if (ring_start) ring_enable_q <= 1'b1;
-      ring_start_q <= ring_start;
       if (ring_start) ring_cons_q <= {RB_RING_IDX_W{1'b0}};
       if (write && addr == RB_REG_RING_CONS) ring_cons_q <= pwdata[RB_RING_IDX_W-1:0];
     end
@@ -423,7 +426,7 @@ module rb_reg #(
   assign rg_ring_base_o   = {ring_base_hi_q, ring_base_lo_q};
   assign rg_ring_size_o   = ring_size_q;
   assign rg_ring_enable_o = ring_enable_q;
-  assign rg_ring_start_o  = ring_start_q;
+  assign rg_ring_start_o  = ring_start;
   assign rg_ring_cons_o   = ring_cons_q;
 
 endmodule

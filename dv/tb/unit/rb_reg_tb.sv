@@ -12,6 +12,8 @@ module rb_reg_tb;
   localparam int MaxBitErrors = 512;
   localparam int MaxDropped = 7;
   localparam logic [15:0] RegStatus = 16'h0004;
+  localparam logic [15:0] RegRingCtrl = 16'h006C;
+  localparam logic [15:0] RegRingCons = 16'h0074;
   localparam logic [15:0] StBase = 16'h2000;
   localparam int StStride = 64;
 
@@ -63,6 +65,9 @@ module rb_reg_tb;
   logic [  Ports*6-1:0] st_ch = '0;
   logic [  Ports*4-1:0] st_id = '0;
   logic [ Ports*16-1:0] st_inc = '0;
+  wire                  ring_enable;
+  wire                  ring_start;
+  wire  [         15:0] ring_cons;
 
   rb_reg #(
       .ST_PORTS(Ports)
@@ -101,9 +106,9 @@ module rb_reg_tb;
       .rg_crc_xorout_o     (),
       .rg_ring_base_o      (),
       .rg_ring_size_o      (),
-      .rg_ring_enable_o    (),
-      .rg_ring_start_o     (),
-      .rg_ring_cons_o      (),
+      .rg_ring_enable_o    (ring_enable),
+      .rg_ring_start_o     (ring_start),
+      .rg_ring_cons_o      (ring_cons),
       .rc_ring_prod_i      (16'd0),
       .rc_ring_fail_slot_i (16'd0),
       .rc_ring_fail_later_i(16'd0),
@@ -255,6 +260,38 @@ module rb_reg_tb;
     st_inc <= amount;
   end
 
+  // The records unit clears the ring at the edge that ends the start's clock, so the start must
+  // come in the clock that the enable write completes, and the enable follows in the next.
+  int ring_starts = 0;
+  bit start_seen = 0;
+  always @(posedge clk) begin
+    if (rst_n && ring_start) begin
+      ring_starts++;
+      if (!(psel && penable && pready && pwrite && paddr == RegRingCtrl && pwdata[0]))
+        fail("ring start outside the clock that its RING_CTRL write completes");
+    end
+    if (rst_n && start_seen && (!ring_enable || ring_cons != 16'h0))
+      fail($sformatf("ring enable %0b and RING_CONS %0d in the clock after the start", ring_enable,
+                     ring_cons));
+    start_seen <= rst_n && ring_start;
+  end
+
+  // Restart the ring twice, each time with RING_CONS moved first, and read RING_CONS back.
+  task automatic ring_restarts();
+    bit [31:0] value;
+    for (int n = 1; n <= 2; n++) begin
+      apb.write(RegRingCtrl, 32'h0);
+      apb.write(RegRingCons, 32'(2 + n));
+      apb.write(RegRingCtrl, 32'h1);
+      apb.read(RegRingCons, value);
+      if (ring_starts != n) fail($sformatf("%0d ring starts after restart %0d", ring_starts, n));
+      if (value != 32'h0) fail($sformatf("RING_CONS reads %0d after restart %0d", value, n));
+      apb.read(RegRingCtrl, value);
+      if (value != 32'h1) fail($sformatf("RING_CTRL reads 0x%08h after restart %0d", value, n));
+    end
+    $display("rb_reg_tb: ring restarted %0d times", ring_starts);
+  endtask
+
   // Read counters at random while the ports post, so that every read takes the counter RAM from
   // the increments. A value read can hold only increments already posted.
   task automatic read_during_storm();
@@ -283,6 +320,7 @@ module rb_reg_tb;
     // wait for the sweep after reset
     apb.poll(RegStatus, 32'h1, 32'h1);
     $display("rb_reg_tb: counters swept at clock %0d", cycle);
+    ring_restarts();
 
     // run every port at its peak, all starting together
     @(posedge clk);
