@@ -56,7 +56,8 @@ module rb_rec_fv (
     assume (rst_n == !init_q);
   end
 
-  // ring registers: size and base fixed, enable set only from idle, consumer owned by software
+  // Ring registers: size and base fixed, enable set only from idle, consumer owned by software.
+  // The start comes in the clock that the enable write completes, and the enable follows.
   reg               reg_en_q;
   reg               reg_start_q;
   reg  [RING_W-1:0] cons_q;
@@ -92,7 +93,6 @@ module rb_rec_fv (
     if (!init_q) begin
       assume (cons_next < size_q);
       assume (ring_distance(cons_q, cons_next) <= ring_distance(cons_q, prod));
-      assume (!reg_start_q || (cons_next == cons_q));
     end
   end
 
@@ -105,15 +105,16 @@ module rb_rec_fv (
     end else begin
       reg_start_q <= reg_start;
       if (reg_start) begin
-        reg_en_q <= 1'b1;
-        cons_q   <= {RING_W{1'b0}};
+        reg_en_q    <= 1'b1;
+        cons_q      <= {RING_W{1'b0}};
+        cons_seen_q <= {RING_W{1'b0}};
       end else begin
         if (ring_off) begin
           reg_en_q <= 1'b0;
         end
-        cons_q <= cons_next;
+        cons_q      <= cons_next;
+        cons_seen_q <= cons_q;
       end
-      cons_seen_q <= cons_q;
     end
   end
 
@@ -250,7 +251,7 @@ module rb_rec_fv (
       .rg_ring_base_i      (base_q),
       .rg_ring_size_i      (size_q),
       .rg_ring_enable_i    (reg_en_q),
-      .rg_ring_start_i     (reg_start_q),
+      .rg_ring_start_i     (reg_start),
       .rg_ring_cons_i      (cons_q),
       .pa_valid_i          (pa_valid),
       .pa_ready_o          (pa_ready),
@@ -402,6 +403,12 @@ module rb_rec_fv (
       if (launch) begin
         assert (ring_distance(prod, slot) < free);
         assert (q_rec_ch == q_ch);
+      end
+
+      // the restarted ring is seen from the clock after the start
+      if (reg_start_q) begin
+        assert (prod == 0 && slot == 0 && u_rec.u_adm.cons_q == 0);
+        assert (!stopped_out && fail_slot == 0 && fail_later == 0);
       end
 
       // reservations never exceed the free slots
@@ -598,11 +605,7 @@ module rb_rec_fv (
       assert (u_rec.u_axi.prod_q < size_q && u_rec.u_axi.slot_q < size_q);
       assert (cons_q < size_q && cons_seen_q < size_q);
       assert (cons_seen_q == u_rec.u_adm.cons_q);
-      assert (reg_start_q || (ring_distance(
-          cons_seen_q, cons_q
-      ) <= ring_distance(
-          cons_seen_q, prod
-      )));
+      assert (ring_distance(cons_seen_q, cons_q) <= ring_distance(cons_seen_q, prod));
       assert (u_rec.enable_q == ring_enable_prev_q);
 
       // outstanding writes, in order

@@ -28,6 +28,9 @@ module rb_rec_chk #(
     input logic                       bvalid,
     input logic                       bready,
     input logic                       ring_idle,
+    input logic                       ring_start,
+    input logic [         RING_W-1:0] fail_slot,
+    input logic [         RING_W-1:0] fail_later,
     input logic                       launch,
     input logic                       stopped,
     input logic                       stop_proc,
@@ -180,6 +183,12 @@ module rb_rec_chk #(
     @(posedge clk) disable iff (!rst_n) ring_idle |-> !awvalid && !wvalid && !head_valid;
   endproperty
 
+  // a restart comes only from idle and leaves the ring cleared in the next clock
+  property p_restart;
+    @(posedge clk) disable iff (!rst_n) ring_start |-> ring_idle ##1 prod == '0 && cons == '0
+        && slot == '0 && fail_slot == '0 && fail_later == '0 && !stopped;
+  endproperty
+
   // record queue and reservation count
   property p_queue_overflow;
     @(posedge clk) disable iff (!rst_n) push |-> !queue_full;
@@ -237,6 +246,10 @@ module rb_rec_chk #(
   a_idle :
   assert property (p_idle)
   else $error("ring idle with a write in progress");
+
+  a_restart :
+  assert property (p_restart)
+  else $error("ring not cleared after the restart: prod %0d, cons %0d, slot %0d", prod, cons, slot);
 
   a_queue_overflow :
   assert property (p_queue_overflow)

@@ -151,6 +151,7 @@ module rb_rec #(
       .rg_ch_enable_i (rg_ch_enable_i),
       .rg_ring_size_i (rg_ring_size_i),
       .rg_ring_cons_i (rg_ring_cons_i),
+      .rg_ring_start_i(rg_ring_start_i),
       .running_i      (running),
       .stop_proc_i    (stop_proc_q),
       .stopped_i      (stopped),

@@ -15,6 +15,7 @@ module rb_rec_adm #(
     input  wire [        CHANNELS-1:0] rg_ch_enable_i,
     input  wire [          RING_W-1:0] rg_ring_size_i,
     input  wire [          RING_W-1:0] rg_ring_cons_i,
+    input  wire                        rg_ring_start_i,
     input  wire                        running_i,
     input  wire                        stop_proc_i,
     input  wire                        stopped_i,
@@ -232,7 +233,13 @@ module rb_rec_adm #(
       cons_q     <= {RING_W{1'b0}};
     end else begin
       reserved_q <= reserved_next;
-      cons_q     <= rg_ring_cons_i;
+      // Clear the copy with the restart, as the register itself clears, so that a first record
+      // in the next clock is tested against the new ring.
+      if (rg_ring_start_i) begin
+        cons_q <= {RING_W{1'b0}};
+      end else begin
+        cons_q <= rg_ring_cons_i;
+      end
     end
   end
 

@@ -814,20 +814,30 @@ module rb_rec_tb;
     clocks(3);
   endtask
 
-  task automatic ring_restart(int size);
-    ring_enable <= 1'b0;
-    clocks(2);
-    while (!ring_idle) @(posedge clk);
-    ring_size <= 16'(size);
-    ring_base <= {8'($urandom), 20'($urandom), 6'($urandom)};
-    ring_cons <= 16'h0;
-    clocks(2);
-    ring_enable <= 1'b1;
-    ring_start  <= 1'b1;
+  // The register block raises the start in the clock that the enable write completes, then
+  // shows the enable and the cleared RING_CONS from the next clock.
+  task automatic ring_start_pulse();
+    ring_start <= 1'b1;
     model_restart();
     m_running = 1;
     @(posedge clk);
-    ring_start <= 1'b0;
+    ring_start  <= 1'b0;
+    ring_enable <= 1'b1;
+    ring_cons   <= 16'h0;
+  endtask
+
+  task automatic ring_stop_idle();
+    ring_enable <= 1'b0;
+    clocks(2);
+    while (!ring_idle) @(posedge clk);
+  endtask
+
+  task automatic ring_restart(int size);
+    ring_stop_idle();
+    ring_size <= 16'(size);
+    ring_base <= {8'($urandom), 20'($urandom), 6'($urandom)};
+    clocks(2);
+    ring_start_pulse();
     clocks(2);
   endtask
 
@@ -1106,6 +1116,74 @@ module rb_rec_tb;
     end
   endtask
 
+  // From the clock after the start, the producer index, the failure report and the stopped flag
+  // read as cleared, and a first record decided in that clock is admitted to the new ring. A
+  // burst of seven fits an empty ring of eight, but not the old ring with records unread.
+  task automatic phase_restart_clock(bit with_error);
+    int keep[4] = '{aw_pct, w_pct, b_pct, b_delay_max};
+    int keep_valid = valid_pct;
+    longint sent_before;
+    if (with_error) $display("[%0d] phase restart seen in the next clock, after an error", cycle);
+    else $display("[%0d] phase restart seen in the next clock, after a stop", cycle);
+    ring_restart(8);
+    set_backpressure(100, 100, 100, 0, 100);
+    add_burst(lanes[24], 24, 4, 0, 0);
+    merge_lanes(lanes);
+    quiesce();
+    consume(3);
+    if (with_error) begin
+      err_write = writes_seen + 1;
+      err_resp  = RespSlvErr;
+      add_burst(lanes[25], 25, 3, 0, 0);
+      merge_lanes(lanes);
+      quiesce();
+      model_settle_stop();
+      if (!ring_stopped || fail_slot != 16'(m_fail_slot) || fail_later != 16'(m_later))
+        fail($sformatf(
+             "restart clock: error stop not reported, RING_FAIL %0d/%0d, model %0d/%0d",
+             fail_slot,
+             fail_later,
+             m_fail_slot,
+             m_later
+             ));
+      err_write = -1;
+      aw_limit  = -1;
+    end
+    check_quiet("restart clock, old ring");
+    ring_stop_idle();
+    clocks(2);
+
+    // offer the first record in the clock of the start, so that the stage decides it in the next
+    drv_pause = 1;
+    add_burst(lanes[26], 26, 7, 0, 0);
+    merge_lanes(lanes);
+    sent_before = items_sent;
+    @(negedge clk);
+    drv_pause = 0;
+    @(posedge clk);
+    ring_start_pulse();
+    @(negedge clk);
+    if (items_sent != sent_before + 1)
+      fail("restart clock: the first record did not cross in the clock of the start");
+    if (ring_prod != 16'd0 || fail_slot != 16'd0 || fail_later != 16'd0 || ring_stopped)
+      fail($sformatf(
+           "restart clock: RING_PROD %0d, RING_FAIL %0d/%0d, RING_STOPPED %0b in the next clock",
+           ring_prod,
+           fail_slot,
+           fail_later,
+           ring_stopped
+           ));
+    if (!pa_ready)
+      fail("restart clock: the first record was not decided in the clock after the start");
+    quiesce();
+    check_quiet("restart clock, new ring");
+    if (m_published_epoch != 7)
+      fail($sformatf(
+           "restart clock: %0d records published in the new ring, expected 7", m_published_epoch));
+    consume(8);
+    set_backpressure(keep[0], keep[1], keep[2], keep[3], keep_valid);
+  endtask
+
   task automatic phase_reset();
     $display("[%0d] phase reset in mid-traffic", cycle);
     ring_restart(32);
@@ -1127,14 +1205,14 @@ module rb_rec_tb;
     add_burst(lanes[12], 12, 3, 0, 0);
     merge_lanes(lanes);
     clocks(1);
-    ring_size   <= 16'd16;
-    ring_cons   <= 16'h0;
-    ring_enable <= 1'b1;
-    ring_start  <= 1'b1;
+    ring_size  <= 16'd16;
+    ring_cons  <= 16'h0;
+    ring_start <= 1'b1;
     m_running = 1;
     rst_n <= 1'b1;
     @(posedge clk);
-    ring_start <= 1'b0;
+    ring_start  <= 1'b0;
+    ring_enable <= 1'b1;
     if (!pa_valid) fail("reset: no item offered in the first clock after the release");
     if (pa_ready) fail("reset: pa_ready high in the first clock after the release");
     quiesce();
@@ -1180,6 +1258,8 @@ module rb_rec_tb;
     phase_stop_restart();
     phase_stop_traffic(12);
     phase_error(12);
+    phase_restart_clock(0);
+    phase_restart_clock(1);
     phase_reset();
     busy_check = 1;
     phase_random(20, 5);
