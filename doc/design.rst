@@ -1103,6 +1103,17 @@ assumes of the parity unit and of the AXI4 subordinate.
 read-modify-write pipeline with forwarding into one 640-entry RAM, sweeps that RAM after reset,
 and drives ``irq``.
 
+A ring restart leaves ``rb_reg`` on ``rg_ring_start_o`` in the clock in which the enable write
+completes, while ``RING_CTRL.ENABLE`` still reads 0. The edge that ends that clock sets the enable
+and clears ``RING_CONS`` in ``rb_reg``, and in ``rb_rec`` it clears the producer index, the write
+slot, the failure report, the stopped flag and the admission stage's own copy of ``RING_CONS``.
+From the next clock every reader sees the restarted ring: the APB read path, which takes its data
+in the setup clock of the next access, the free-space test of a first record, the address of the
+first write and ``STATUS``. The address of the write is decoded in its setup clock, and the
+start in the access phase leaves out the counter handshake, because no register outside the
+counters waits once the sweep is over. This keeps the path from the APB inputs to
+``rg_ring_start_o`` short in a block laid out alone.
+
 Statistics events
 ~~~~~~~~~~~~~~~~~
 

@@ -365,7 +365,8 @@ Restart
    Setting ``RING_CTRL.ENABLE`` while ``STATUS.RING_IDLE`` is set clears ``RING_PROD``,
    ``RING_CONS``, ``RING_FAIL`` and ``STATUS.RING_STOPPED``. Program ``RING_BASE`` and
    ``RING_SIZE`` while the ring is disabled. Setting the enable bit while the ring is not yet idle
-   is ignored.
+   is ignored. A read in the access that follows the enable write already returns the cleared
+   values, and a burst that reaches the ring after that write is admitted to the restarted ring.
 
 Registers
 ---------

@@ -767,19 +767,25 @@ target, and must be listed by name under Known issues below.
        and a burst larger than the ring, the ring held full and drained, random interleaved
        traffic on rings of 8, 64 and 5 slots, channels disabled with records queued, a ring stop
        and restart with a burst across the restart, stops in mid-traffic, error responses with
-       writes outstanding, and a reset in traffic with an item offered in the first clock after
-       it
+       writes outstanding, a restart after a stop and after an error response with a seven-record
+       burst whose first record reaches the ring stage in the clock of the start, and a reset in
+       traffic with an item offered in the first clock after it
      - every written record byte for byte against a ring model written from the specification,
        ``RING_PROD``, ``RING_RSVD``, the published and error pulses and the ``DROPPED`` events at
-       each quiet point, AXI4 handshake rules and no valid signal in reset, each channel's busy
-       flag while it has a record in the unit, and four writes outstanding at least once
+       each quiet point, ``RING_PROD``, ``RING_FAIL`` and ``RING_STOPPED`` cleared in the clock
+       after a start and the seven-record burst admitted to the new ring from slot 0, AXI4
+       handshake rules and no valid signal in reset, each channel's busy flag while it has a
+       record in the unit, and four writes outstanding at least once
    * - ``rb_reg`` (unit)
-     - the register block with every statistics port at the design guide's peak rate, all
+     - two ring restarts with ``RING_CONS`` moved first, then the register block with every
+       statistics port at the design guide's peak rate, all
        starting in the same clock for eight periods of 2,048 clocks (704 events a period), the
        summing ports posting from the highest channel down, and counter reads in every gap so
        that the increments wait for the counter RAM
      - all 640 counters against the counts of the stimulus, and the register checker's held
-       amounts, now counted from the ports, empty whenever the ports and queue are idle
+       amounts, now counted from the ports, empty whenever the ports and queue are idle; the ring
+       start only in the clock in which its ``RING_CTRL`` write completes, the enable and a cleared
+       ``RING_CONS`` in the next clock, and ``RING_CONS`` read back as 0
    * - ``one_burst_r12``
      - one noiseless rate-1/2 message on channel 0 at 4 Msym/s
      - bit-exact record, latency; also run in the simulator
@@ -1216,12 +1222,16 @@ an AXI4 subordinate. The proof rests on these assumptions about them and about s
 - The subordinate stalls the address and data channels at will and may return SLVERR or hold a
   response for any time, but answers only a write whose address and last beat have both arrived.
 - Software moves ``RING_CONS`` forward over published records only, never changes ``RING_SIZE``
-  or ``RING_BASE``, and restarts the ring only from idle.
+  or ``RING_BASE``, and restarts the ring only from idle. The start comes in the clock in which
+  the enable write completes, and the enable and the cleared ``RING_CONS`` follow in the next
+  clock, as the register block gives them.
 
 The message bits are left free. The ``prove`` task shows in every reachable state that:
 
 - every write goes to a slot from ``RING_PROD`` up to the slot before ``RING_CONS``, so it never
   touches a record that software has not read, and the ring never fills completely;
+- in the clock after a restart, ``RING_PROD``, the write slot, the admission stage's copy of
+  ``RING_CONS``, ``RING_FAIL`` and ``STATUS.RING_STOPPED`` are all 0;
 - ``RING_RSVD`` plus the unread records never exceeds ``RING_SIZE`` − 1, and covers every
   outstanding write while the ring runs;
 - the records of each burst are written in index order and each once, with the last-record flag
@@ -1243,8 +1253,8 @@ come for admitted bursts, the records waiting in the queue and the outstanding w
 In simulation, ``rb_rec_chk`` checks these properties at full size as ``a_ring_slot``,
 ``a_reserved_free``, ``a_reserved_outstanding``, ``a_record_order``, ``a_record_complete``,
 ``a_last_flag``, ``a_first_once``, ``a_after_final``, ``a_after_disable``, ``a_drop_attributed``,
-``a_drop_twice`` and ``a_published_dropped``, and bounds the drop count by the bursts that
-reached the ring stage (``a_drop_once``). An abort marker carries no burst sequence number, so ``a_record_complete``
+``a_drop_twice``, ``a_published_dropped`` and ``a_restart``, and bounds the drop count by the
+bursts that reached the ring stage (``a_drop_once``). An abort marker carries no burst sequence number, so ``a_record_complete``
 excuses every open burst of the channel after a marker, until one of them completes. The checker
 keeps its burst flags by the low 8 bits of the burst sequence number, which is enough because
 the unit holds at most seven records.
