@@ -137,6 +137,10 @@ module rb_top (
   wire                            pa_valid;
   wire                            pa_ready;
   wire                            pa_abort;
+  // The records unit does not read the mark yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            pa_killed;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [             RB_CH_W-1:0] pa_ch;
   wire [            RB_TAG_W-1:0] pa_tag;
   wire [        RB_MSG_IDX_W-1:0] pa_msg_idx;
@@ -404,6 +408,7 @@ module rb_top (
       .pa_valid_o     (pa_valid),
       .pa_ready_i     (pa_ready),
       .pa_abort_o     (pa_abort),
+      .pa_killed_o    (pa_killed),
       .pa_ch_o        (pa_ch),
       .pa_tag_o       (pa_tag),
       .pa_msg_idx_o   (pa_msg_idx),

@@ -37,6 +37,7 @@ module rb_par (
     output wire pa_valid_o,
     input wire pa_ready_i,
     output wire pa_abort_o,
+    output wire pa_killed_o,
     output wire [5:0] pa_ch_o,
     output wire [3:0] pa_tag_o,
     output wire [2:0] pa_msg_idx_o,
@@ -394,6 +395,7 @@ module rb_par (
   );
 
   assign pa_abort_o      = out_item[ITEM_ABORT];
+  assign pa_killed_o     = 1'b0;
   assign pa_ch_o         = out_item[ITEM_CH+:RB_CH_W];
   assign pa_tag_o        = out_item[ITEM_TAG+:RB_TAG_W];
   assign pa_msg_idx_o    = out_item[ITEM_IDX+:RB_MSG_IDX_W];
