@@ -398,6 +398,7 @@ module rb_top (
       .dc_first_i     (dc_first),
       .dc_last_i      (dc_last),
       .dc_abort_i     (dc_abort),
+      .dc_killed_i    (1'b0),
       .dc_ch_i        (dc_ch),
       .dc_tag_i       (dc_tag),
       .dc_msg_idx_i   (dc_msg_idx),

@@ -13,6 +13,7 @@ module rb_par_chk #(
     input logic              dc_first,
     input logic              dc_last,
     input logic              dc_abort,
+    input logic              dc_killed,
     input logic [       5:0] dc_ch,
     input logic [       3:0] dc_tag,
     input logic [      48:0] dc_payload,
@@ -20,6 +21,7 @@ module rb_par_chk #(
     input logic              pa_valid,
     input logic              pa_ready,
     input logic              pa_abort,
+    input logic              pa_killed,
     input logic [       5:0] pa_ch,
     input logic [       3:0] pa_tag,
     input logic [ITEM_W-1:0] out_item,
@@ -46,13 +48,40 @@ module rb_par_chk #(
 );
 
   typedef struct packed {
-    logic       is_abort;
-    logic [5:0] ch;
-    logic [3:0] tag;
+    logic        is_abort;
+    logic [5:0]  ch;
+    logic [3:0]  tag;
+    logic        killed;
+    logic [31:0] disabled_at;
   } item_id_t;
 
-  int       beat;
-  item_id_t expected[$];
+  int              beat;
+  item_id_t        expected       [ $];
+  logic            killed_out;
+  logic            killed_look;
+  logic     [31:0] disabled_clocks[64];
+
+  // count every channel's disabled clocks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 64; c++) disabled_clocks[c] <= '0;
+    end else begin
+      for (int c = 0; c < 64; c++) disabled_clocks[c] <= disabled_clocks[c] + 32'(!ch_enable[c]);
+    end
+  end
+
+  // A message enters killed if the decoder marked it or its channel is disabled in the clock its
+  // last beat is accepted, and any later disabled clock kills it too.
+  always_comb begin
+    killed_out  = 1'b0;
+    killed_look = 1'b0;
+    if (expected.size() != 0) begin
+      killed_out = !expected[0].is_abort && (expected[0].killed ||
+          disabled_clocks[expected[0].ch] != expected[0].disabled_at || !ch_enable[expected[0].ch]);
+      killed_look = expected[$].killed ||
+          disabled_clocks[expected[$].ch] != expected[$].disabled_at;
+    end
+  end
 
   // count the beats of the message in progress
   always @(posedge clk or negedge rst_n) begin
@@ -90,7 +119,9 @@ module rb_par_chk #(
         end
       end
       if (dc_valid && dc_ready && (dc_last || dc_abort)) begin
-        expected.push_back('{is_abort: dc_abort, ch: dc_ch, tag: dc_tag});
+        expected.push_back('{is_abort: dc_abort, ch: dc_ch, tag: dc_tag,
+                           killed: !dc_abort && (dc_killed || !ch_enable[dc_ch]),
+                           disabled_at: disabled_clocks[dc_ch] + 32'(!ch_enable[dc_ch])});
       end
     end
   end
@@ -146,9 +177,16 @@ module rb_par_chk #(
     @(posedge clk) disable iff (!rst_n) in_message_end |-> ##2 errors_valid;
   endproperty
 
-  // a message of an enabled channel finds its burst information
+  // A live message finds its burst information. A killed one may have lost it to the start of
+  // a new enable.
   property p_info_found;
-    @(posedge clk) disable iff (!rst_n) look_valid && ch_enable[look_ch] |-> ##2 info_found;
+    @(posedge clk) disable iff (!rst_n)
+      look_valid && ch_enable[look_ch] && !killed_look |-> ##2 info_found;
+  endproperty
+
+  // the mark follows the shadow while the item waits, so it can rise but never fall
+  property p_killed;
+    @(posedge clk) disable iff (!rst_n) pa_valid |-> pa_killed == killed_out;
   endproperty
 
   property p_info_clash;
@@ -238,6 +276,10 @@ module rb_par_chk #(
   a_info_found :
   assert property (p_info_found)
   else $error("no burst information for a message of channel %0d", $past(look_ch, 2));
+
+  a_killed :
+  assert property (p_killed)
+  else $error("item of channel %0d: killed mark %0b, expected %0b", pa_ch, pa_killed, killed_out);
 
   a_info_clash :
   assert property (p_info_clash)

@@ -27,6 +27,7 @@ module rb_par (
     input wire dc_first_i,
     input wire dc_last_i,
     input wire dc_abort_i,
+    input wire dc_killed_i,
     input wire [5:0] dc_ch_i,
     input wire [3:0] dc_tag_i,
     input wire [2:0] dc_msg_idx_i,
@@ -124,6 +125,7 @@ module rb_par (
   reg                    in_first_q;
   reg                    in_last_q;
   reg                    in_abort_q;
+  reg                    in_killed_q;
   reg [     RB_CH_W-1:0] in_ch_q;
   reg [    RB_TAG_W-1:0] in_tag_q;
   reg [RB_MSG_IDX_W-1:0] in_idx_q;
@@ -150,9 +152,10 @@ module rb_par (
 
   always @(posedge clk) begin
     if (accept) begin
-      in_ch_q   <= dc_ch_i;
-      in_tag_q  <= dc_tag_i;
-      in_idx_q  <= dc_msg_idx_i;
+      in_killed_q <= dc_killed_i || !rg_ch_enable_i[dc_ch_i];
+      in_ch_q <= dc_ch_i;
+      in_tag_q <= dc_tag_i;
+      in_idx_q <= dc_msg_idx_i;
       in_byte_q <= dc_byte_i;
       in_hard_q <= dc_hard_i;
       in_kept_q <= dc_kept_i;
@@ -273,6 +276,8 @@ module rb_par (
 
   reg [             STAGES-1:0] stage_valid_q;
   reg [             STAGES-1:0] stage_abort_q;
+  reg [             STAGES-1:0] stage_killed_q;
+  reg [             STAGES-1:0] stage_disabled;
   reg [     STAGES*RB_CH_W-1:0] stage_ch_q;
   reg [    STAGES*RB_TAG_W-1:0] stage_tag_q;
   reg [STAGES*RB_MSG_IDX_W-1:0] stage_idx_q;
@@ -285,22 +290,35 @@ module rb_par (
     end
   end
 
+  // mark an item whose channel is disabled while it moves down the stages
+  integer s;
+  always @(*) begin
+    for (s = 0; s < STAGES; s = s + 1) begin
+      stage_disabled[s] = !rg_ch_enable_i[stage_ch_q[s*RB_CH_W+:RB_CH_W]];
+    end
+  end
+
   always @(posedge clk) begin
     stage_abort_q <= {stage_abort_q[STAGES-2:0], in_abort_q};
-    stage_ch_q    <= {stage_ch_q[(STAGES-1)*RB_CH_W-1:0], in_ch_q};
-    stage_tag_q   <= {stage_tag_q[(STAGES-1)*RB_TAG_W-1:0], in_tag_q};
-    stage_idx_q   <= {stage_idx_q[(STAGES-1)*RB_MSG_IDX_W-1:0], in_idx_q};
+    stage_killed_q <= {
+      stage_killed_q[STAGES-2:0] | stage_disabled[STAGES-2:0],
+      in_killed_q || !rg_ch_enable_i[in_ch_q]
+    };
+    stage_ch_q <= {stage_ch_q[(STAGES-1)*RB_CH_W-1:0], in_ch_q};
+    stage_tag_q <= {stage_tag_q[(STAGES-1)*RB_TAG_W-1:0], in_tag_q};
+    stage_idx_q <= {stage_idx_q[(STAGES-1)*RB_MSG_IDX_W-1:0], in_idx_q};
   end
 
   wire                    last_valid = stage_valid_q[STAGES-1];
   wire                    last_abort = stage_abort_q[STAGES-1];
+  wire                    last_killed = stage_killed_q[STAGES-1] || stage_disabled[STAGES-1];
   wire [     RB_CH_W-1:0] last_ch = stage_ch_q[(STAGES-1)*RB_CH_W+:RB_CH_W];
   wire [    RB_TAG_W-1:0] last_tag = stage_tag_q[(STAGES-1)*RB_TAG_W+:RB_TAG_W];
   wire [RB_MSG_IDX_W-1:0] last_idx = stage_idx_q[(STAGES-1)*RB_MSG_IDX_W+:RB_MSG_IDX_W];
   wire                    last_message = last_valid && !last_abort;
 
-  // Count only messages of enabled channels. A disabled channel's message is
-  // still passed on, and the records unit discards it.
+  // Count only messages of enabled channels. Every message is passed on, so
+  // that the records unit can settle the burst of a killed one.
   wire                    count_valid = last_message && rg_ch_enable_i[last_ch];
   wire                    alarm_set;
   wire                    alarm;
@@ -395,7 +413,6 @@ module rb_par (
   );
 
   assign pa_abort_o      = out_item[ITEM_ABORT];
-  assign pa_killed_o     = 1'b0;
   assign pa_ch_o         = out_item[ITEM_CH+:RB_CH_W];
   assign pa_tag_o        = out_item[ITEM_TAG+:RB_TAG_W];
   assign pa_msg_idx_o    = out_item[ITEM_IDX+:RB_MSG_IDX_W];
@@ -412,6 +429,45 @@ module rb_par (
   assign pa_freq_o       = out_item[ITEM_FREQ+:RB_FREQ_W];
   assign pa_snr_o        = out_item[ITEM_SNR+:RB_SNR_W];
   assign pa_bseq_o       = out_item[ITEM_BSEQ+:RB_BSEQ_W];
+
+  // Keep the killed marks of the queued items beside the queue, in the slots
+  // that its pointers would give, so that a disable marks a waiting item too.
+  localparam SLOT_W = $clog2(OUT_DEPTH);
+  localparam [31:0] LAST_INDEX = OUT_DEPTH - 1;
+  localparam [SLOT_W-1:0] LAST_SLOT = LAST_INDEX[SLOT_W-1:0];
+
+  reg     [OUT_DEPTH-1:0] slot_killed_q;
+  reg     [  RB_CH_W-1:0] slot_ch_q     [0:OUT_DEPTH-1];
+  reg     [   SLOT_W-1:0] slot_write_q;
+  reg     [   SLOT_W-1:0] slot_read_q;
+  integer                 slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_killed_q <= {OUT_DEPTH{1'b0}};
+      slot_write_q  <= {SLOT_W{1'b0}};
+      slot_read_q   <= {SLOT_W{1'b0}};
+    end else begin
+      for (slot = 0; slot < OUT_DEPTH; slot = slot + 1) begin
+        slot_killed_q[slot] <= slot_killed_q[slot] || !rg_ch_enable_i[slot_ch_q[slot]];
+      end
+      if (last_valid) begin
+        slot_killed_q[slot_write_q] <= last_killed;
+        slot_write_q <= (slot_write_q == LAST_SLOT) ? {SLOT_W{1'b0}} : slot_write_q + 1'b1;
+      end
+      if (item_out) begin
+        slot_read_q <= (slot_read_q == LAST_SLOT) ? {SLOT_W{1'b0}} : slot_read_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (last_valid) begin
+      slot_ch_q[slot_write_q] <= last_ch;
+    end
+  end
+
+  assign pa_killed_o = !pa_abort_o && (slot_killed_q[slot_read_q] || !rg_ch_enable_i[pa_ch_o]);
 
   // Count each channel's items from the first beat until they leave, so the
   // channel reads busy from the clock it enters the unit.
