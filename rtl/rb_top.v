@@ -124,6 +124,7 @@ module rb_top (
   wire                            dc_first;
   wire                            dc_last;
   wire                            dc_abort;
+  wire                            dc_killed;
   wire [             RB_CH_W-1:0] dc_ch;
   wire [            RB_TAG_W-1:0] dc_tag;
   wire [        RB_MSG_IDX_W-1:0] dc_msg_idx;
@@ -355,6 +356,7 @@ module rb_top (
       .dc_first_o     (dc_first),
       .dc_last_o      (dc_last),
       .dc_abort_o     (dc_abort),
+      .dc_killed_o    (dc_killed),
       .dc_ch_o        (dc_ch),
       .dc_tag_o       (dc_tag),
       .dc_msg_idx_o   (dc_msg_idx),
@@ -398,7 +400,7 @@ module rb_top (
       .dc_first_i     (dc_first),
       .dc_last_i      (dc_last),
       .dc_abort_i     (dc_abort),
-      .dc_killed_i    (1'b0),
+      .dc_killed_i    (dc_killed),
       .dc_ch_i        (dc_ch),
       .dc_tag_i       (dc_tag),
       .dc_msg_idx_i   (dc_msg_idx),

@@ -78,6 +78,9 @@ module rb_dec_chk #(
     input logic [           5:0] hd_addr,
     input logic                  out_beats,
     input logic                  out_bank,
+    input logic                  out_take,
+    input logic                  out_live,
+    input logic [           5:0] out_ch,
     // soft buffer ports
     input logic [           1:0] rd_req,
     input logic [           9:0] rd_ch,
@@ -91,6 +94,7 @@ module rb_dec_chk #(
     input logic                  dc_first,
     input logic                  dc_last,
     input logic                  dc_abort,
+    input logic                  dc_killed,
     input logic [           5:0] dc_ch,
     input logic [           3:0] dc_tag,
     input logic [          48:0] dc_payload,
@@ -515,5 +519,48 @@ module rb_dec_chk #(
     st_valid |-> st_id == RB_ST_ABORTED && st_inc == 16'd1 && $past(
       dc_valid && dc_ready && dc_abort
   ));
+
+
+  // Shadow each message from its liveness test to its last beat. A message is killed from the
+  // first clock after the test in which its channel is disabled, and its beats carry the mark
+  // one clock later.
+  typedef struct {
+    logic [5:0]  ch;
+    logic [31:0] disabled_at;
+  } message_t;
+  message_t    emitted        [$];
+  logic [31:0] disabled_clocks[NCH];
+  logic     emitted_known;
+  logic     killed_expected;
+  logic [5:0] ch_expected;
+
+  always_comb begin
+    emitted_known   = emitted.size() != 0;
+    killed_expected = emitted_known && disabled_clocks[emitted[0].ch] != emitted[0].disabled_at;
+    ch_expected     = emitted_known ? emitted[0].ch : '0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emitted.delete();
+      for (int c = 0; c < NCH; c++) disabled_clocks[c] <= '0;
+    end else begin
+      for (int c = 0; c < NCH; c++) disabled_clocks[c] <= disabled_clocks[c] + 32'(!enable[c]);
+      if (dc_valid && dc_ready && !dc_abort && dc_last && emitted_known) void'(emitted.pop_front());
+      if (out_take && out_live)
+        emitted.push_back('{ch: out_ch, disabled_at: disabled_clocks[out_ch]});
+    end
+  end
+
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid && !dc_abort |-> emitted_known)
+  else $error("message beat with no message taken");
+  a_beat_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_valid && !dc_abort |-> dc_killed == killed_expected && dc_ch == ch_expected)
+  else $error("beat of channel %0d: killed mark %0b, expected %0b", dc_ch, dc_killed, killed_expected);
+
+  c_beat_killed :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && dc_ready && dc_last && dc_killed);
 
 endmodule

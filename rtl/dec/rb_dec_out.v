@@ -28,6 +28,7 @@ module rb_dec_out (
     output wire         dc_first_o,
     output wire         dc_last_o,
     output wire         dc_abort_o,
+    output wire         dc_killed_o,
     output wire [  5:0] dc_ch_o,
     output wire [  3:0] dc_tag_o,
     output wire [  2:0] dc_msg_idx_o,
@@ -68,10 +69,13 @@ module rb_dec_out (
   wire                    issue_marker;
   wire                    issue_beat;
   wire    [   BEAT_W-1:0] issue_fields;
+  reg                     msg_killed_q;
+  wire                    msg_killed;
 
   // beat in the hard-decision read
   reg                     rd_valid_q;
   reg     [   BEAT_W-1:0] rd_fields_q;
+  reg                     rd_killed_q;
   wire    [         31:0] hd_rdata;
 
   // output queue, two beats
@@ -79,6 +83,7 @@ module rb_dec_out (
   reg     [  BEAT_W+31:0] oq_data_q    [          0:1];
   reg                     oq_rd_q;
   reg                     oq_wr_q;
+  reg     [          1:0] oq_killed_q;
   wire                    oq_push;
   wire                    oq_pop;
   wire    [  BEAT_W+31:0] oq_head;
@@ -150,6 +155,17 @@ module rb_dec_out (
     end
   end
 
+  // Mark the message once its channel is disabled after the liveness test. The
+  // test saw the channel enabled in the take clock, so the mark starts clear.
+  assign msg_killed = msg_killed_q || !rg_ch_enable_i[ch_q];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_killed_q <= 1'b0;
+    end else begin
+      msg_killed_q <= !take && msg_killed;
+    end
+  end
+
   // load the message and its previous six bits
   always @(posedge clk) begin
     if (take) begin
@@ -191,9 +207,11 @@ module rb_dec_out (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_q <= 1'b0;
+      rd_valid_q  <= 1'b0;
+      rd_killed_q <= 1'b0;
     end else begin
-      rd_valid_q <= issue;
+      rd_valid_q  <= issue;
+      rd_killed_q <= msg_killed;
     end
   end
   always @(posedge clk) begin
@@ -207,10 +225,16 @@ module rb_dec_out (
   assign oq_pop  = oq_valid_q[oq_rd_q] && dc_ready_i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oq_valid_q <= 2'b00;
-      oq_rd_q    <= 1'b0;
-      oq_wr_q    <= 1'b0;
+      oq_valid_q  <= 2'b00;
+      oq_rd_q     <= 1'b0;
+      oq_wr_q     <= 1'b0;
+      oq_killed_q <= 2'b00;
     end else begin
+      oq_killed_q[0] <= oq_killed_q[0] || !rg_ch_enable_i[oq_data_q[0][BEAT_W+23+:6]];
+      oq_killed_q[1] <= oq_killed_q[1] || !rg_ch_enable_i[oq_data_q[1][BEAT_W+23+:6]];
+      if (oq_push) begin
+        oq_killed_q[oq_wr_q] <= rd_killed_q || !rg_ch_enable_i[rd_fields_q[BEAT_W-4-:6]];
+      end
       if (oq_push) begin
         oq_wr_q <= !oq_wr_q;
       end
@@ -234,6 +258,7 @@ module rb_dec_out (
 
   assign dc_valid_o = oq_valid_q[oq_rd_q];
   assign dc_abort_o = oq_head[BEAT_W+31];
+  assign dc_killed_o = oq_killed_q[oq_rd_q];
   assign dc_first_o = oq_head[BEAT_W+30];
   assign dc_last_o = oq_head[BEAT_W+29];
   assign dc_ch_o = oq_head[BEAT_W+23+:6];

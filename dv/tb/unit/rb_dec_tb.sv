@@ -61,6 +61,7 @@ module rb_dec_tb;
   wire         dc_first;
   wire         dc_last;
   wire         dc_abort;
+  wire         dc_killed;
   wire  [ 5:0] dc_ch;
   wire  [ 3:0] dc_tag;
   wire  [ 2:0] dc_msg_idx;
@@ -108,6 +109,7 @@ module rb_dec_tb;
       .dc_first_o     (dc_first),
       .dc_last_o      (dc_last),
       .dc_abort_o     (dc_abort),
+      .dc_killed_o    (dc_killed),
       .dc_ch_o        (dc_ch),
       .dc_tag_o       (dc_tag),
       .dc_msg_idx_o   (dc_msg_idx),
@@ -139,6 +141,7 @@ module rb_dec_tb;
   int                 b_count                   [MAX_BURSTS];
   int                 b_start                   [MAX_BURSTS];
   bit                 b_aborted                 [MAX_BURSTS];
+  bit                 b_killed                  [MAX_BURSTS];
   int                 b_sent                    [MAX_BURSTS];
   int                 b_markers                 [MAX_BURSTS];
   bit                 b_done                    [MAX_BURSTS];
@@ -285,6 +288,7 @@ module rb_dec_tb;
     next_tag[ch] = (next_tag[ch] + 1) % 16;
     b_count[id] = count;
     b_aborted[id] = 1'b0;
+    b_killed[id] = 1'b0;
     b_sent[id] = 0;
     b_markers[id] = 0;
     b_done[id] = 1'b0;
@@ -571,6 +575,14 @@ module rb_dec_tb;
           if (int'(dc_ch) != b_ch[rx_burst]) fail("channel changed inside a message");
         end
         if (dc_last != (rx_beat == 31)) fail($sformatf("last flag on beat %0d", rx_beat));
+        if (dc_last && rx_burst >= 0 && dc_killed != b_killed[rx_burst])
+          fail($sformatf(
+               "burst %0d message %0d: killed mark %0b, expected %0b",
+               rx_burst,
+               rx_msg,
+               dc_killed,
+               b_killed[rx_burst]
+               ));
         if (rx_beat == 31) begin
           rx_beat = 0;
           messages_seen++;
@@ -827,6 +839,27 @@ module rb_dec_tb;
     expect_end(b, burst_end_free(b));
   endtask
 
+  // phase: disable and enable a channel while its message is held at the output
+  task automatic phase_disable_waiting(input int ready_after);
+    int a;
+    phase = $sformatf("disable and enable with a message held at the output, %0d%% ready after",
+                      ready_after);
+    $display("[%0d] %s", clocks, phase);
+    ready_percent = 0;
+    a = new_burst(50, 1, SOFT_STRONG, 0);
+    load_burst(a);
+    ticket(a, 0);
+    wait (dc_valid && dc_ch == 6'd50);
+    repeat (5) @(posedge clk);
+    b_killed[a] = 1'b1;
+    restart_channel(50, 1);
+    ready_percent = ready_after;
+    end_phase(1'b0);
+    ready_percent = 100;
+    expect_end(a, -1);
+    if (b_sent[a] != 1) fail($sformatf("killed burst %0d sent %0d messages", a, b_sent[a]));
+  endtask
+
   // phase: reset in the middle of traffic, then a descriptor in the first clock after it
   task automatic phase_reset();
     int a;
@@ -905,6 +938,8 @@ module rb_dec_tb;
     phase_abort();
     phase_disable(2);
     phase_disable(1);
+    phase_disable_waiting(100);
+    phase_disable_waiting(30);
     phase_reset();
 
     $display("clocks per non-final chunk with a backlog: max %0d, mean %0.1f over %0d chunks",
