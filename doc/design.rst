@@ -1001,11 +1001,11 @@ Streams between the front end and the back end
      - time, frequency, SNR, lock, header fields and burst sequence, at payload symbol 96
    * - message beats
      - ``rb_dec`` to ``rb_par``
-     - 32 beats a message of eight decoded bits, their hard decisions and received flags, with
-       valid and ready; a one-beat abort marker when a burst ends early
+     - 32 beats a message of eight decoded bits, their hard decisions and received flags and the
+       killed mark, with valid and ready; a one-beat abort marker when a burst ends early
    * - message item
      - ``rb_par`` to ``rb_rec``
-     - one wide item a message with every record field, with valid and ready
+     - one wide item a message with every record field and the killed mark, with valid and ready
 
 Each soft-buffer step is eight bits: the soft value of c0 in bits 3:0 and of c1 in bits 7:4, each
 from −7 to +7, positive for a 0 bit, with 0 as an erasure. Four steps make a buffer word.
@@ -1089,6 +1089,46 @@ Parity, records and registers
 overflow its left-justified 32-bit register back with carry-less products of the generator, one
 byte a clock for any degree from 8 to 32. It re-encodes the decoded bits to count channel bit
 errors, keeps two bursts of burst information per channel, and runs the alarm windows.
+
+The parity unit passes every message on, killed or not, and counts it in ``MESSAGES`` and its
+alarm window by the channel's enable in the clock its CRC check completes. A killed message can
+find no burst information, because the start of the new enable empties the channel's two slots,
+and its information fields then read 0. A live message always finds its information.
+
+**Liveness past the decoder.** ``rb_dec_out`` tests a message once, when it takes the chunk from
+the head of the items in flight (``killed_now``, the item's killed flag or the channel's enable in
+that clock). From the next clock on, the message carries a killed mark, which every clock with the
+channel's enable low sets, until the records unit takes the item. An epoch is not enough here,
+because a disable and an enable can complete within three clocks of each other while the message
+sits in one stage, and the enable is then high again at every later test.
+
+Each flop in the table below holds the disabled clocks up to the one before the present clock, and
+the present clock is added as the message moves to the next flop. The mark of a message under
+emission starts clear in the take clock, because the test saw the channel enabled then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - where the message is
+     - mark
+   * - ``rb_dec_out``, beats not yet issued
+     - ``msg_killed_q``
+   * - ``rb_dec_out``, hard-decision read
+     - ``rd_killed_q``
+   * - ``rb_dec_out``, two-beat output queue, also while ``dc_ready_i`` is low
+     - ``oq_killed_q``, presented on ``dc_killed_o``
+   * - ``rb_par``, input stage
+     - ``in_killed_q``
+   * - ``rb_par``, four item stages (CRC, re-encoding, information lookup)
+     - ``stage_killed_q``
+   * - ``rb_par``, two-item output queue
+     - ``slot_killed_q``, in slots kept beside ``rb_fifo`` with the same pointer rules
+   * - ``rb_par`` output
+     - ``pa_killed_o``, with the present clock, 0 on an abort item
+
+Only the last beat's mark reaches the item, but every beat carries the mark of its message.
+``pa_killed_o`` adds the present clock through the enable of ``pa_ch_o``, so it can rise while the
+item waits and never falls.
 
 ``rb_rec`` decides admission at the first record of a burst and keeps the reservations, builds
 each 64-byte record and writes it as one four-beat burst with up to four writes outstanding. The
