@@ -133,11 +133,14 @@ def draw(args):
     """Draw three lines in each unit, five units two control and one data, five the reverse."""
     table = read_table()
     taken = {(row["file"], row["line"]) for row in table}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken and unit_of(c[0]) in UNITS]
+    units = [unit for unit in UNITS if not args.units or unit in args.units.split(",")]
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken and unit_of(c[0]) in units]
     index = {"%s:%d" % (c[0], c[1]): c for c in pool}
     picked = []
-    per_unit = max(1, args.count // len(UNITS))
+    per_unit = max(1, args.count // len(units))
     for number, unit in enumerate(UNITS):
+        if unit not in units:
+            continue
         control = [k for k, c in index.items() if unit_of(c[0]) == unit and c[5] == "control"]
         data = [k for k, c in index.items() if unit_of(c[0]) == unit and c[5] == "data"]
         want_control = (per_unit + 1) // 2 if number % 2 == 0 else per_unit // 2
@@ -564,6 +567,7 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=20261220)
+    p_draw.add_argument("--units", default="", help="comma-separated units, all by default")
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
     p_run.add_argument("--kinds", default="", help="comma-separated test kinds: unit, case, lane, lane-sim, proof")
