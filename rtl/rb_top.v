@@ -137,10 +137,7 @@ module rb_top (
   wire                            pa_valid;
   wire                            pa_ready;
   wire                            pa_abort;
-  // The records unit does not read the mark yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                            pa_killed;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [             RB_CH_W-1:0] pa_ch;
   wire [            RB_TAG_W-1:0] pa_tag;
   wire [        RB_MSG_IDX_W-1:0] pa_msg_idx;
@@ -447,6 +444,7 @@ module rb_top (
       .pa_valid_i        (pa_valid),
       .pa_ready_o        (pa_ready),
       .pa_abort_i        (pa_abort),
+      .pa_killed_i       (pa_killed),
       .pa_ch_i           (pa_ch),
       .pa_tag_i          (pa_tag),
       .pa_msg_idx_i      (pa_msg_idx),

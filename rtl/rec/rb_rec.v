@@ -17,6 +17,7 @@ module rb_rec #(
     input wire pa_valid_i,
     output wire pa_ready_o,
     input wire pa_abort_i,
+    input wire pa_killed_i,
     input wire [CH_W-1:0] pa_ch_i,
     input wire [TAG_W-1:0] pa_tag_i,
     input wire [IDX_W-1:0] pa_msg_idx_i,
@@ -110,10 +111,12 @@ module rb_rec #(
   wire [QUEUE_DEPTH-1:0] q_entry_live;
   wire [QUEUE_DEPTH*CH_W-1:0] q_entry_ch;
   wire [QUEUE_DEPTH-1:0] q_entry_last;
+  wire [QUEUE_DEPTH-1:0] q_entry_cut;
 
   wire [CHANNELS*PEND_W-1:0] drop_add;
   wire [CHANNELS*PEND_W-1:0] adm_drop_add;
   wire [CHANNELS*PEND_W-1:0] axi_drop_add;
+  wire [CHANNELS*PEND_W-1:0] abort_add;
   wire [CHANNELS-1:0] adm_busy;
   wire [CHANNELS-1:0] queue_busy;
   wire [CHANNELS-1:0] axi_busy;
@@ -160,6 +163,7 @@ module rb_rec #(
       .pa_valid_i     (pa_valid_i),
       .pa_ready_o     (pa_ready_o),
       .pa_abort_i     (pa_abort_i),
+      .pa_killed_i    (pa_killed_i),
       .pa_ch_i        (pa_ch_i),
       .pa_tag_i       (pa_tag_i),
       .pa_msg_idx_i   (pa_msg_idx_i),
@@ -181,11 +185,13 @@ module rb_rec #(
       .q_entry_live_i (q_entry_live),
       .q_entry_ch_i   (q_entry_ch),
       .q_entry_last_i (q_entry_last),
+      .q_entry_cut_i  (q_entry_cut),
       .push_o         (push),
       .push_ch_o      (push_ch),
       .push_last_o    (push_last),
       .push_record_o  (push_record),
       .drop_add_o     (adm_drop_add),
+      .abort_add_o    (abort_add),
       .reserved_o     (rc_ring_rsvd_o),
       .busy_o         (adm_busy)
   );
@@ -223,6 +229,7 @@ module rb_rec #(
       .entry_live_o (q_entry_live),
       .entry_ch_o   (q_entry_ch),
       .entry_last_o (q_entry_last),
+      .entry_cut_o  (q_entry_cut),
       .busy_o       (queue_busy)
   );
 
@@ -283,7 +290,7 @@ module rb_rec #(
       .busy_o          (axi_busy)
   );
 
-  // dropped bursts into the statistics, from the stop and from an error response
+  // dropped and aborted bursts into the statistics, drops from the stop and from an error response
   genvar c;
   generate
     for (c = 0; c < CHANNELS; c = c + 1) begin : g_drop_add
@@ -297,17 +304,19 @@ module rb_rec #(
       .PEND_W    (PEND_W),
       .ST_ID_W   (RB_ST_ID_W),
       .ST_INC_W  (RB_ST_INC_W),
-      .ST_DROPPED(RB_ST_DROPPED)
+      .ST_DROPPED(RB_ST_DROPPED),
+      .ST_ABORTED(RB_ST_ABORTED)
   ) u_drop (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .add_i     (drop_add),
-      .st_valid_o(rc_st_valid_o),
-      .st_ch_o   (rc_st_ch_o),
-      .st_id_o   (rc_st_id_o),
-      .st_inc_o  (rc_st_inc_o),
-      .drop_o    (rc_drop_o),
-      .pending_o (drop_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .drop_add_i (drop_add),
+      .abort_add_i(abort_add),
+      .st_valid_o (rc_st_valid_o),
+      .st_ch_o    (rc_st_ch_o),
+      .st_id_o    (rc_st_id_o),
+      .st_inc_o   (rc_st_inc_o),
+      .drop_o     (rc_drop_o),
+      .pending_o  (drop_busy)
   );
 
   assign rc_ring_prod_o    = prod;

@@ -24,6 +24,7 @@ module rb_rec_adm #(
     input  wire                        pa_valid_i,
     output wire                        pa_ready_o,
     input  wire                        pa_abort_i,
+    input  wire                        pa_killed_i,
     input  wire [            CH_W-1:0] pa_ch_i,
     input  wire [           TAG_W-1:0] pa_tag_i,
     input  wire [           IDX_W-1:0] pa_msg_idx_i,
@@ -45,11 +46,13 @@ module rb_rec_adm #(
     input  wire [     QUEUE_DEPTH-1:0] q_entry_live_i,
     input  wire [QUEUE_DEPTH*CH_W-1:0] q_entry_ch_i,
     input  wire [     QUEUE_DEPTH-1:0] q_entry_last_i,
+    input  wire [     QUEUE_DEPTH-1:0] q_entry_cut_i,
     output wire                        push_o,
     output wire [            CH_W-1:0] push_ch_o,
     output wire                        push_last_o,
     output wire [           REC_W-1:0] push_record_o,
     output wire [ CHANNELS*PEND_W-1:0] drop_add_o,
+    output wire [ CHANNELS*PEND_W-1:0] abort_add_o,
     output wire [          RING_W-1:0] reserved_o,
     output wire [        CHANNELS-1:0] busy_o
 );
@@ -93,6 +96,9 @@ module rb_rec_adm #(
   wire                          ch_on;
   wire                          is_first;
   wire                          is_abort;
+  wire                          is_last;
+  wire                          cut;
+  wire                          settle;
   wire    [          REM_W-1:0] msg_total;
   wire    [          SUM_W-1:0] demand;
   wire    [          SUM_W-1:0] limit_wrap;
@@ -110,6 +116,7 @@ module rb_rec_adm #(
   reg     [         RING_W-1:0] reserved_next;
   wire    [         RING_W-1:0] reserved_stop;
   reg     [CHANNELS*PEND_W-1:0] drop_add;
+  reg     [CHANNELS*PEND_W-1:0] abort_add;
   reg     [       CHANNELS-1:0] busy;
   integer                       c;
   integer                       e;
@@ -117,7 +124,8 @@ module rb_rec_adm #(
   assign in_fire = in_valid_q && !stop_proc_i && !q_full_i;
 
   // Take an item whenever the stage is free or moves on. A record that waits here while its
-  // channel is disabled stays discarded even if the channel is enabled again before it moves.
+  // channel is disabled stays discarded even if the channel is enabled again before it moves,
+  // and so does one that the parity unit marks for a disable since the decoder passed it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alive_q     <= 1'b0;
@@ -132,7 +140,7 @@ module rb_rec_adm #(
       alive_q <= 1'b1;
       if (pa_valid_i && pa_ready_o) begin
         in_valid_q  <= 1'b1;
-        in_killed_q <= 1'b0;
+        in_killed_q <= pa_killed_i;
         in_abort_q  <= pa_abort_i;
         in_ch_q    <= pa_ch_i;
         in_tag_q   <= pa_tag_i;
@@ -172,6 +180,7 @@ module rb_rec_adm #(
   assign ch_on = rg_ch_enable_i[in_ch_q] && !in_killed_q;
   assign is_abort = in_abort_q;
   assign is_first = !in_abort_q && (in_idx_q == {IDX_W{1'b0}});
+  assign is_last = !in_abort_q && (in_idx_q == in_count_q);
   assign msg_total = {1'b0, in_count_q} + 1'b1;
 
   // Test free space as prod + reserved + count < cons (+ size when prod is not behind cons),
@@ -186,7 +195,12 @@ module rb_rec_adm #(
   assign admit = is_first && ch_on && running_i && size_ok && space_ok;
   assign refuse = is_first && ch_on && !admit;
   assign follow = !in_abort_q && !is_first && tag_hit && (cur_rem != {REM_W{1'b0}}) && ch_on;
-  assign returning = is_first || (is_abort && tag_hit);
+
+  // A record cut by a disable returns what its burst still holds. The decoder sends no abort
+  // marker once a burst's last message has left it, so a cut last record counts ABORTED here.
+  assign cut = !in_abort_q && !ch_on;
+  assign settle = cut && is_last;
+  assign returning = is_first || ((is_abort || cut) && tag_hit);
   assign return_count = returning ? cur_rem : {REM_W{1'b0}};
 
   // update the burst table
@@ -256,6 +270,21 @@ module rb_rec_adm #(
     end
   end
 
+  // count bursts whose last record is cut, here or in the queue
+  always @(*) begin
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      abort_add[c*PEND_W+:PEND_W] = {PEND_W{1'b0}};
+      if (in_fire && settle && (in_ch_q == c[CH_W-1:0])) begin
+        abort_add[c*PEND_W+:PEND_W] = {{(PEND_W - 1) {1'b0}}, 1'b1};
+      end
+      for (e = 0; e < QUEUE_DEPTH; e = e + 1) begin
+        if (q_entry_cut_i[e] && (q_entry_ch_i[e*CH_W+:CH_W] == c[CH_W-1:0])) begin
+          abort_add[c*PEND_W+:PEND_W] = abort_add[c*PEND_W+:PEND_W] + 1'b1;
+        end
+      end
+    end
+  end
+
   // mark the channel held in the stage
   always @(*) begin
     for (c = 0; c < CHANNELS; c = c + 1) begin
@@ -288,6 +317,7 @@ module rb_rec_adm #(
   assign push_ch_o   = in_ch_q;
   assign push_last_o = admit ? (msg_total == 1) : (cur_rem == 1);
   assign drop_add_o  = drop_add;
+  assign abort_add_o = abort_add;
   assign reserved_o  = reserved_q;
   assign busy_o      = busy;
 

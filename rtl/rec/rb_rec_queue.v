@@ -25,6 +25,7 @@ module rb_rec_queue #(
     output wire [     DEPTH-1:0] entry_live_o,
     output wire [DEPTH*CH_W-1:0] entry_ch_o,
     output wire [     DEPTH-1:0] entry_last_o,
+    output wire [     DEPTH-1:0] entry_cut_o,
     output wire [  CHANNELS-1:0] busy_o
 );
 
@@ -38,13 +39,32 @@ module rb_rec_queue #(
   reg [PTR_W-1:0] rd_ptr_q;
   reg [PTR_W-1:0] wr_ptr_q;
 
-  wire head_valid = valid_q[rd_ptr_q];
-  wire head_killed = killed_q[rd_ptr_q];
-  wire discard = head_valid && head_killed && !flush_i;
-  wire pop = launch_i || discard;
+  reg [DEPTH-1:0] killed_now;
+  reg [DEPTH-1:0] settle;
   reg [CHANNELS-1:0] busy;
   integer e;
   integer c;
+
+  // An entry whose channel is disabled in this clock is already dead, so the launch never sees a
+  // record in the first clock of a disable.
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      killed_now[e] = killed_q[e] || !ch_enable_i[ch_q[e*CH_W+:CH_W]];
+    end
+  end
+
+  wire head_valid = valid_q[rd_ptr_q];
+  wire head_killed = killed_now[rd_ptr_q];
+  wire discard = head_valid && head_killed && !flush_i;
+  wire pop = launch_i || discard;
+
+  // mark the last records that leave dead, by a discard or a flush
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      settle[e] = valid_q[e] && last_q[e] && killed_now[e] &&
+          (flush_i || (discard && (rd_ptr_q == e[PTR_W-1:0])));
+    end
+  end
 
   // store record images
   always @(posedge clk) begin
@@ -110,6 +130,7 @@ module rb_rec_queue #(
   assign entry_live_o  = valid_q & ~killed_q;
   assign entry_ch_o    = ch_q;
   assign entry_last_o  = last_q;
+  assign entry_cut_o   = settle;
   assign busy_o        = busy;
 
 endmodule
