@@ -8,7 +8,12 @@ module rb_reg_evq #(
     parameter [PORTS*16-1:0] SUM_IDS = {(PORTS * 16) {1'b0}},
     parameter [PORTS*4-1:0] SUM_W = {(PORTS * 4) {1'b0}},
     // lanes whose channels a summing port carries, bit 2*p+l for lane l
-    parameter [PORTS*2-1:0] SUM_LANES = {(PORTS * 2) {1'b1}}
+    parameter [PORTS*2-1:0] SUM_LANES = {(PORTS * 2) {1'b1}},
+    // events of FOLD_IDS posted at summing port FOLD_SRC go into the sums of summing port
+    // FOLD_DST, PORTS for none
+    parameter FOLD_SRC = PORTS,
+    parameter FOLD_DST = PORTS,
+    parameter [15:0] FOLD_IDS = 16'd0
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -51,6 +56,32 @@ module rb_reg_evq #(
   wire [        PORTS-1:0] port_pop;
   wire [PORTS*EVENT_W-1:0] port_event;
   wire [        PORTS-1:0] port_waiting;
+  // port_take is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     PORTS*16-1:0] port_take;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // pick out the events that another port sums
+  wire                     fold_valid;
+  wire [      RB_CH_W-1:0] fold_ch;
+  wire [   RB_ST_ID_W-1:0] fold_id;
+  wire [  RB_ST_INC_W-1:0] fold_inc;
+  wire [        SLOTS-1:0] fold_overflow;
+
+  generate
+    if (FOLD_SRC < PORTS && FOLD_DST < PORTS) begin : g_fold
+      assign fold_id    = st_id_i[FOLD_SRC*RB_ST_ID_W+:RB_ST_ID_W];
+      assign fold_valid = st_valid_i[FOLD_SRC] && FOLD_IDS[fold_id];
+      assign fold_ch    = st_ch_i[FOLD_SRC*RB_CH_W+:RB_CH_W];
+      assign fold_inc   = st_inc_i[FOLD_SRC*RB_ST_INC_W+:RB_ST_INC_W];
+    end else begin : g_no_fold
+      assign fold_id       = {RB_ST_ID_W{1'b0}};
+      assign fold_valid    = 1'b0;
+      assign fold_ch       = {RB_CH_W{1'b0}};
+      assign fold_inc      = {RB_ST_INC_W{1'b0}};
+      assign fold_overflow = {SLOTS{1'b0}};
+    end
+  endgenerate
 
   genvar p;
   genvar c;
@@ -60,6 +91,11 @@ module rb_reg_evq #(
       wire [RB_CH_W-1:0] in_ch = st_ch_i[p*RB_CH_W+:RB_CH_W];
       wire [RB_ST_ID_W-1:0] in_id = st_id_i[p*RB_ST_ID_W+:RB_ST_ID_W];
       wire [RB_ST_INC_W-1:0] in_inc = st_inc_i[p*RB_ST_INC_W+:RB_ST_INC_W];
+      wire in_own = st_valid_i[p] && !(p == FOLD_SRC && fold_valid);
+      wire fold_in = p == FOLD_DST && fold_valid;
+
+      // amount taken in this clock, with the folded events moved to the port that sums them
+      assign port_take[p*16+:16] = (in_own ? in_inc : 16'd0) + (fold_in ? fold_inc : 16'd0);
 
       if (SUM_IDS[p*16+:16] == 16'd0) begin : g_fifo
         // fill unused
@@ -101,28 +137,41 @@ module rb_reg_evq #(
             localparam [RB_CH_W-1:0] CH = c;
             localparam [RB_ST_ID_W-1:0] ID = k;
 
+            localparam FOLD_HERE = (p == FOLD_DST) && FOLD_IDS[k];
+
+            wire arrive = in_own && in_ch == CH && in_id == ID;
+
             if (SUM_IDS[p*16+k] && SUM_LANES[p*2+c/RB_LANE_CH]) begin : g_slot
-              reg  [W-1:0] sum_q;
-              wire         arrive = st_valid_i[p] && in_ch == CH && in_id == ID;
-              wire         leave = load && pick_ch == CH && pick_id == ID;
+              reg [W-1:0] sum_q;
+              wire fold_arrive = FOLD_HERE && fold_valid && fold_ch == CH && fold_id == ID;
+              wire leave = load && pick_ch == CH && pick_id == ID;
               wire [W-1:0] base = leave ? {W{1'b0}} : sum_q;
-              wire [  W:0] total = {1'b0, base} + {1'b0, in_inc[W-1:0]};
+              wire [W+1:0] total = {2'b00, base} + {2'b00, arrive ? in_inc[W-1:0] : {W{1'b0}}} +
+                  {2'b00, fold_arrive ? fold_inc[W-1:0] : {W{1'b0}}};
 
               always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                   sum_q <= {W{1'b0}};
                 end else begin
-                  sum_q <= arrive ? total[W-1:0] : base;
+                  sum_q <= total[W-1:0];
                 end
               end
 
+              wire carry = total[W+1:W] != 2'b00;
+
               assign live[S]     = sum_q != {W{1'b0}};
               assign sums[S]     = sum_q;
-              assign overflow[S] = arrive && (total[W] || in_wide);
+              assign overflow[S] = arrive && (in_wide || carry);
+              if (p == FOLD_DST) begin : g_fold_room
+                assign fold_overflow[S] = fold_arrive && ((|(fold_inc >> W)) || carry);
+              end
             end else begin : g_none
               assign live[S]     = 1'b0;
               assign sums[S]     = {W{1'b0}};
-              assign overflow[S] = st_valid_i[p] && in_ch == CH && in_id == ID;
+              assign overflow[S] = arrive;
+              if (p == FOLD_DST) begin : g_fold_room
+                assign fold_overflow[S] = FOLD_HERE && fold_valid && fold_ch == CH && fold_id == ID;
+              end
             end
           end
         end
@@ -186,7 +235,13 @@ module rb_reg_evq #(
         );
 
         assign port_waiting[p] = port_valid[p] || pick_found;
-        assign port_full[p] = |overflow;
+
+        // A folded event that its sum cannot take is charged to the port that posted it.
+        if (p == FOLD_SRC) begin : g_fold_full
+          assign port_full[p] = (|overflow) || (|fold_overflow);
+        end else begin : g_own_full
+          assign port_full[p] = |overflow;
+        end
       end
     end
   endgenerate

@@ -32,7 +32,8 @@ module rb_reg_stat #(
 
   // Ports 0 to 3 (detector and header ports of lanes 0 and 1), 4 (decoder)
   // and 8 (records) keep sums, and the parity ports keep FIFOs. The port
-  // order is set at the top level.
+  // order is set at the top level. The records port's ABORTED events go into
+  // the decoder port's sums, which hold that counter already.
   localparam [15:0] DETECTOR_IDS = 16'd1 << RB_ST_DETECTED;
   localparam [15:0] HEADER_IDS = (16'd1 << RB_ST_NO_HEADER) | (16'd1 << RB_ST_RESERVED) |
       (16'd1 << RB_ST_OVERFLOW) | (16'd1 << RB_ST_LOCK_LOSS);
@@ -51,6 +52,8 @@ module rb_reg_stat #(
   localparam [PORTS*2-1:0] SUM_LANES = {
     2'b11, {((PORTS - 6) * 2) {1'b1}}, 2'b11, 2'b10, 2'b10, 2'b01, 2'b01
   };
+  localparam DECODER_PORT = 4;
+  localparam RECORD_PORT = PORTS - 1;
 
   // operations
   localparam KIND_W = 2;
@@ -83,7 +86,10 @@ module rb_reg_stat #(
       .PORTS    (PORTS),
       .SUM_IDS  (SUM_IDS),
       .SUM_W    (SUM_W),
-      .SUM_LANES(SUM_LANES)
+      .SUM_LANES(SUM_LANES),
+      .FOLD_SRC (RECORD_PORT),
+      .FOLD_DST (DECODER_PORT),
+      .FOLD_IDS (DECODER_IDS)
   ) u_evq (
       .clk         (clk),
       .rst_n       (rst_n),
