@@ -41,6 +41,14 @@ module rb_rec_chk #(
     input logic                       in_fire,
     input logic [CHANNELS*PEND_W-1:0] drop_pending,
     input logic [CHANNELS*PEND_W-1:0] drop_add,
+    input logic [CHANNELS*PEND_W-1:0] abort_pending,
+    input logic [CHANNELS*PEND_W-1:0] abort_add,
+    input logic                       stage_settle,
+    input logic [                1:0] queue_settle,
+    input logic                       stage_valid,
+    input logic                       queue_empty,
+    input logic                       pa_killed,
+    input logic [                2:0] pa_count,
     input logic [         RING_W-1:0] ring_size,
     input logic [         RING_W-1:0] prod,
     input logic [         RING_W-1:0] cons,
@@ -101,11 +109,13 @@ module rb_rec_chk #(
     end
   end
 
-  // a pending drop count never wraps
+  // a pending drop or abort count never wraps
   always_comb begin
     drop_overflow = 1'b0;
     for (int c = 0; c < CHANNELS; c++) begin
       if (int'(drop_pending[c*PEND_W+:PEND_W]) + int'(drop_add[c*PEND_W+:PEND_W]) >= (1 << PEND_W))
+        drop_overflow = 1'b1;
+      if (int'(abort_pending[c*PEND_W+:PEND_W]) + int'(abort_add[c*PEND_W+:PEND_W]) >= (1 << PEND_W))
         drop_overflow = 1'b1;
     end
   end
@@ -248,7 +258,7 @@ module rb_rec_chk #(
 
   a_drop_overflow :
   assert property (p_drop_overflow)
-  else $error("pending drop count wraps");
+  else $error("pending drop or abort count wraps");
 
   // distance forward from one slot to another
   function automatic int ring_distance(int from, int to);
@@ -385,7 +395,8 @@ module rb_rec_chk #(
   // because sequence numbers start again at 0 when a channel is enabled. A write in flight
   // carries the channel's enable count, so a write of an earlier enable that completes late does
   // not mark a burst of the new one. Each burst also keeps its channel's disable count from its
-  // first record, so a record launched after a disable stands out.
+  // first record, so a record launched after a disable stands out, and a mark for any record
+  // that the parity unit passed on with its killed mark set.
   localparam int KeyW = 8;
   localparam int Bursts = 1 << KeyW;
   localparam int MaxHits = CHANNELS + 2 + MAX_OUTSTANDING + 1;
@@ -397,6 +408,9 @@ module rb_rec_chk #(
   bit [Bursts-1:0] launched_final[CHANNELS];
   bit [Bursts-1:0] burst_dropped[CHANNELS];
   bit [Bursts-1:0] burst_done[CHANNELS];
+  bit [Bursts-1:0] burst_marked[CHANNELS];
+  bit [Bursts-1:0] burst_aborted[CHANNELS];
+  logic [CHANNELS-1:0] burst_open;
   logic [15:0] admitted_bseq[CHANNELS];
   int unsigned enables[CHANNELS];
   int unsigned disables[CHANNELS];
@@ -413,6 +427,14 @@ module rb_rec_chk #(
   logic drop_twice;
   logic drop_repeat;
   logic first_error;
+  int abort_hits;
+  int abort_hit_ch[3];
+  logic [15:0] abort_hit_bseq[3];
+  int unsigned abort_expect[CHANNELS];
+  logic abort_count_ok;
+  logic abort_repeat;
+  logic abort_undisabled;
+  logic marked_now;
 
   // attribute every dropped-burst count to one burst
   always_comb begin
@@ -476,6 +498,48 @@ module rb_rec_chk #(
     end
   end
 
+  // attribute every aborted-burst count to a burst whose last record was cut by a disable
+  always_comb begin
+    abort_hits = 0;
+    for (int i = 0; i < 3; i++) begin
+      abort_hit_ch[i]   = 0;
+      abort_hit_bseq[i] = 16'd0;
+    end
+    if (stage_settle) begin
+      abort_hit_ch[abort_hits]   = int'(in_ch);
+      abort_hit_bseq[abort_hits] = in_bseq;
+      abort_hits++;
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (queue_settle[e]) begin
+        abort_hit_ch[abort_hits]   = int'(queue_ch[e*6+:6]);
+        abort_hit_bseq[abort_hits] = queue_bseq[e*16+:16];
+        abort_hits++;
+      end
+    end
+
+    for (int c = 0; c < CHANNELS; c++) abort_expect[c] = 0;
+    abort_repeat     = 1'b0;
+    abort_undisabled = 1'b0;
+    for (int i = 0; i < abort_hits; i++) begin
+      automatic int c = abort_hit_ch[i];
+      automatic logic [KeyW-1:0] key = abort_hit_bseq[i][KeyW-1:0];
+      abort_expect[c]++;
+      if (burst_aborted[c][key] || launched_final[c][key]) abort_repeat = 1'b1;
+      for (int j = i + 1; j < abort_hits; j++) begin
+        if (abort_hit_ch[j] == c && abort_hit_bseq[j] == abort_hit_bseq[i]) abort_repeat = 1'b1;
+      end
+      if (!burst_marked[c][key] && burst_disables[c][key] == disables[c] && ch_enable[c])
+        abort_undisabled = 1'b1;
+    end
+    abort_count_ok = 1'b1;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (int'(abort_add[c*PEND_W+:PEND_W]) != abort_expect[c]) abort_count_ok = 1'b0;
+    end
+    marked_now = pa_valid && pa_ready && !pa_abort && pa_killed && pa_ch == head_ch
+        && pa_bseq[KeyW-1:0] == head_bseq[KeyW-1:0];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < CHANNELS; c++) begin
@@ -483,10 +547,13 @@ module rb_rec_chk #(
         launched_final[c] <= '0;
         burst_dropped[c]  <= '0;
         burst_done[c]     <= '0;
+        burst_marked[c]   <= '0;
+        burst_aborted[c]  <= '0;
         enables[c]        <= 0;
         disables[c]       <= 0;
       end
       enable_prev <= '0;
+      burst_open  <= '0;
     end else begin
       enable_prev <= ch_enable;
       for (int c = 0; c < CHANNELS; c++) begin
@@ -509,7 +576,15 @@ module rb_rec_chk #(
         burst_dropped[pa_ch][pa_bseq[KeyW-1:0]]  <= 1'b0;
         burst_done[pa_ch][pa_bseq[KeyW-1:0]]     <= 1'b0;
         burst_disables[pa_ch][pa_bseq[KeyW-1:0]] <= disables[pa_ch];
+        burst_marked[pa_ch][pa_bseq[KeyW-1:0]]   <= pa_killed;
+        burst_aborted[pa_ch][pa_bseq[KeyW-1:0]]  <= 1'b0;
+      end else if (pa_valid && pa_ready && !pa_abort && pa_killed) begin
+        burst_marked[pa_ch][pa_bseq[KeyW-1:0]] <= 1'b1;
       end
+      for (int i = 0; i < abort_hits; i++) begin
+        burst_aborted[abort_hit_ch[i]][abort_hit_bseq[i][KeyW-1:0]] <= 1'b1;
+      end
+      if (pa_valid && pa_ready) burst_open[pa_ch] <= !pa_abort && pa_idx != pa_count;
     end
   end
 
@@ -522,15 +597,36 @@ module rb_rec_chk #(
     @(posedge clk) disable iff (!rst_n) launch |-> !launched_final[head_ch][head_bseq[KeyW-1:0]];
   endproperty
 
-  // no record of a burst is launched after a disable of its channel
+  // no record of a burst is launched after a disable of its channel, seen here or marked upstream
   property p_after_disable;
     @(posedge clk) disable iff (!rst_n)
-      launch |-> burst_disables[head_ch][head_bseq[KeyW-1:0]] == disables[head_ch];
+      launch |-> burst_disables[head_ch][head_bseq[KeyW-1:0]] == disables[head_ch]
+      && !burst_marked[head_ch][head_bseq[KeyW-1:0]] && !marked_now;
+  endproperty
+
+  // each aborted-burst count belongs to one burst cut by a disable, counted once, last record unsent
+  property p_abort_attributed;
+    @(posedge clk) disable iff (!rst_n) abort_count_ok && !abort_repeat && !abort_undisabled;
+  endproperty
+
+  // with nothing in the unit and no burst still arriving, no slot stays reserved
+  property p_reserved_idle;
+    @(posedge clk) disable iff (!rst_n)
+      !stage_valid && queue_empty && outstanding == 3'd0 && !stop_proc && burst_open == '0
+      |-> reserved == '0;
   endproperty
 
   a_after_disable :
   assert property (p_after_disable)
   else $error("record of burst %0d launched after channel %0d was disabled", head_bseq, head_ch);
+
+  a_abort_attributed :
+  assert property (p_abort_attributed)
+  else $error("aborted-burst count does not match the bursts whose last record was cut");
+
+  a_reserved_idle :
+  assert property (p_reserved_idle)
+  else $error("RING_RSVD %0d with nothing in the unit and no burst arriving", reserved);
 
   // every dropped-burst count belongs to one burst, which is counted once and never published
   property p_drop_attributed;
@@ -582,6 +678,12 @@ module rb_rec_chk #(
 
   c_killed_head :
   cover property (@(posedge clk) disable iff (!rst_n) head_valid && head_killed);
+
+  c_abort_stage :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_settle);
+
+  c_abort_queue :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_settle != 2'b00);
 
   c_stop_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n) stop_proc && !stopped && launched != responses);

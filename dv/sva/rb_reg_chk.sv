@@ -21,6 +21,7 @@ module rb_reg_chk #(
     input logic [       PORTS-1:0] st_valid,
     input logic [    PORTS*16-1:0] st_inc,
     input logic [        PORTS-1:0] port_full,
+    input logic [     PORTS*16-1:0] port_take,
     input logic [        PORTS-1:0] port_pop,
     input logic [PORTS*EVENT_W-1:0] port_event,
     input logic [              5:0] queue_count,
@@ -72,7 +73,8 @@ module rb_reg_chk #(
     end
   end
 
-  // track the amounts held in each port and in the queue
+  // Track the amounts held in each port and in the queue. A port takes what it sums, so an event
+  // folded into another port's sums counts there.
   always_comb begin
     granted = 0;
     for (int p = 0; p < PORTS; p++) begin
@@ -86,7 +88,7 @@ module rb_reg_chk #(
       queue_held <= 0;
     end else begin
       for (int p = 0; p < PORTS; p++) begin
-        port_held[p] <= port_held[p] + (st_valid[p] ? longint'(st_inc[p*16+:16]) : 0) -
+        port_held[p] <= port_held[p] + longint'(port_take[p*16+:16]) -
             (port_pop[p] ? longint'(port_event[p*EVENT_W+:16]) : 0);
       end
       queue_held <= queue_held + granted - (inc_take ? longint'(inc_amount) : 0);
