@@ -10,6 +10,8 @@ module rb_rec_fv (
     input wire [  3:0] cons_next,
     input wire         pa_valid,
     input wire         pa_abort,
+    input wire         pa_killed,
+    input wire         pa_fresh,
     input wire         pa_ch,
     input wire [  1:0] pa_count,
     input wire [255:0] pa_bits,
@@ -118,55 +120,75 @@ module rb_rec_fv (
   end
 
   // Parity-side source: per channel, a burst of count + 1 records in order, or an abort. A burst
-  // cut by a disable may still get its abort marker later, as the decoder sends one.
-  reg               src_owed_q                                                       [0:NCH-1];
-  reg               src_open_q                                                       [0:NCH-1];
-  reg  [ TAG_W-1:0] src_tag_q                                                        [0:NCH-1];
-  reg  [ IDX_W-1:0] src_count_q                                                      [0:NCH-1];
-  reg  [ IDX_W-1:0] src_idx_q                                                        [0:NCH-1];
-  reg  [BSEQ_W-1:0] src_bseq_q                                                       [0:NCH-1];
+  // cut by a disable sends its remaining records marked killed, and may end with an abort marker
+  // instead, as the decoder sends one. A message may also be marked for a disable since the
+  // channel's last unmarked message, which the source cannot place before or after the decoder.
+  // The source may also give up a cut burst and start the next one (pa_fresh).
+  reg src_owed_q[0:NCH-1];
+  reg src_open_q[0:NCH-1];
+  reg src_marked_q[0:NCH-1];
+  reg src_down_q[0:NCH-1];
+  reg [TAG_W-1:0] src_tag_q[0:NCH-1];
+  reg [IDX_W-1:0] src_count_q[0:NCH-1];
+  reg [IDX_W-1:0] src_idx_q[0:NCH-1];
+  reg [BSEQ_W-1:0] src_bseq_q[0:NCH-1];
 
-  wire              pa_ready;
-  wire              pa_fire = pa_valid && pa_ready;
-  wire              src_new = !src_open_q[pa_ch] && !(pa_abort && src_owed_q[pa_ch]);
-  wire [ TAG_W-1:0] pa_tag = src_new ? src_tag_q[pa_ch] + 1'b1 : src_tag_q[pa_ch];
-  wire [ IDX_W-1:0] pa_idx = src_new ? {IDX_W{1'b0}} : src_idx_q[pa_ch];
-  wire [ IDX_W-1:0] pa_cnt = src_new ? pa_count : src_count_q[pa_ch];
+  wire pa_ready;
+  wire pa_fire = pa_valid && pa_ready;
+  wire              src_new = pa_abort ? !src_open_q[pa_ch] :
+      (!src_open_q[pa_ch] || (src_owed_q[pa_ch] && pa_fresh));
+  wire [TAG_W-1:0] pa_tag = src_new ? src_tag_q[pa_ch] + 1'b1 : src_tag_q[pa_ch];
+  wire [IDX_W-1:0] pa_idx = src_new ? {IDX_W{1'b0}} : src_idx_q[pa_ch];
+  wire [IDX_W-1:0] pa_cnt = src_new ? pa_count : src_count_q[pa_ch];
   wire [BSEQ_W-1:0] pa_bseq = src_new ? src_bseq_q[pa_ch] + 1'b1 : src_bseq_q[pa_ch];
 
   always @(*) begin
     if (!init_q && pa_valid) begin
-      assume (ch_enable[pa_ch] || (pa_abort && src_owed_q[pa_ch]));
+      assume (ch_enable[pa_ch] || (pa_abort && src_owed_q[pa_ch]) || (!pa_abort && !src_new));
       assume (!pa_abort || !src_new);
+      assume (!pa_abort || !pa_killed);
+      if (!pa_abort && (!ch_enable[pa_ch] || (src_marked_q[pa_ch] && !src_new))) begin
+        assume (pa_killed);
+      end
+      if (pa_killed) begin
+        assume (src_down_q[pa_ch] || !ch_enable[pa_ch]);
+      end
     end
   end
 
   always @(posedge clk) begin
     if (init_q) begin
       for (c = 0; c < NCH; c = c + 1) begin
-        src_open_q[c]  <= 1'b0;
-        src_owed_q[c]  <= 1'b0;
-        src_tag_q[c]   <= {TAG_W{1'b0}};
+        src_open_q[c] <= 1'b0;
+        src_owed_q[c] <= 1'b0;
+        src_marked_q[c] <= 1'b0;
+        src_down_q[c] <= 1'b0;
+        src_tag_q[c] <= {TAG_W{1'b0}};
         src_count_q[c] <= {IDX_W{1'b0}};
-        src_idx_q[c]   <= {IDX_W{1'b0}};
-        src_bseq_q[c]  <= {BSEQ_W{1'b0}};
+        src_idx_q[c] <= {IDX_W{1'b0}};
+        src_bseq_q[c] <= {BSEQ_W{1'b0}};
       end
     end else begin
       if (pa_fire) begin
-        src_tag_q[pa_ch]   <= pa_tag;
+        src_tag_q[pa_ch] <= pa_tag;
         src_count_q[pa_ch] <= pa_cnt;
-        src_bseq_q[pa_ch]  <= pa_bseq;
-        src_idx_q[pa_ch]   <= pa_idx + 1'b1;
-        src_open_q[pa_ch]  <= !pa_abort && (pa_idx != pa_cnt);
+        src_bseq_q[pa_ch] <= pa_bseq;
+        src_idx_q[pa_ch] <= pa_idx + 1'b1;
+        src_open_q[pa_ch] <= !pa_abort && (pa_idx != pa_cnt);
+        src_marked_q[pa_ch] <= !pa_abort && pa_killed && (pa_idx != pa_cnt);
       end
       for (c = 0; c < NCH; c = c + 1) begin
         if (pa_fire && (pa_ch == c)) begin
-          src_owed_q[c] <= 1'b0;
+          src_owed_q[c] <= !pa_abort && !src_new && src_owed_q[c] && (pa_idx != pa_cnt);
+          if (!pa_abort && !pa_killed) begin
+            src_down_q[c] <= 1'b0;
+          end
         end
         if (!ch_enable[c]) begin
-          src_open_q[c] <= 1'b0;
-          if (src_open_q[c]) begin
-            src_owed_q[c] <= 1'b1;
+          src_down_q[c] <= 1'b1;
+          if (src_open_q[c] && !(pa_fire && (pa_ch == c) && (pa_abort || (pa_idx == pa_cnt)))) begin
+            src_owed_q[c]   <= 1'b1;
+            src_marked_q[c] <= 1'b1;
           end
         end
       end
@@ -255,6 +277,7 @@ module rb_rec_fv (
       .pa_valid_i          (pa_valid),
       .pa_ready_o          (pa_ready),
       .pa_abort_i          (pa_abort),
+      .pa_killed_i         (pa_killed),
       .pa_ch_i             (pa_ch),
       .pa_tag_i            (pa_tag),
       .pa_msg_idx_i        (pa_idx),
@@ -350,6 +373,8 @@ module rb_rec_fv (
   reg [BSEQ_W-1:0] last_bseq_q[0:NCH-1];
   reg [BURSTS-1:0] cut_q[0:NCH-1];
   reg [BURSTS-1:0] disabled_q[0:NCH-1];
+  reg [BURSTS-1:0] marked_q[0:NCH-1];
+  reg [BURSTS-1:0] aborted_q[0:NCH-1];
   reg [BURSTS-1:0] first_q[0:NCH-1];
   reg [BURSTS-1:0] final_q[0:NCH-1];
   reg [BURSTS-1:0] dropped_q[0:NCH-1];
@@ -420,6 +445,7 @@ module rb_rec_fv (
       end
       if (launch) begin
         assert (!disabled_q[q_ch][q_rec_bseq]);
+        assert (!marked_q[q_ch][q_rec_bseq]);
         assert (!final_q[q_ch][q_rec_bseq]);
         assert (q_rec_idx <= q_rec_count);
         assert (q_last == (q_rec_idx == q_rec_count));
@@ -496,6 +522,68 @@ module rb_rec_fv (
     end
   end
 
+  // Attribute each aborted-burst count to a burst whose last record was cut for a disable: at the
+  // ring stage, discarded from the queue head, or flushed from the queue by a stop.
+  wire [NCH*PEND_W-1:0] abort_add = u_rec.abort_add;
+  wire stage_cut = !st_abort && (st_killed || !ch_enable[st_ch]);
+  reg [PEND_W-1:0] abort_expect[0:NCH-1];
+  reg [BURSTS-1:0] abort_hit[0:NCH-1];
+  reg abort_twice[0:NCH-1];
+  reg abort_bad;
+  integer xc, xb, xe;
+  always @(*) begin
+    abort_bad = 1'b0;
+    for (xc = 0; xc < NCH; xc = xc + 1) begin
+      abort_expect[xc] = {PEND_W{1'b0}};
+      abort_hit[xc]    = {BURSTS{1'b0}};
+      abort_twice[xc]  = 1'b0;
+    end
+    if (u_rec.u_adm.in_fire && stage_cut && (st_idx == st_cnt)) begin
+      xc = st_ch;
+      xb = st_bseq;
+      abort_expect[xc] = abort_expect[xc] + 1'b1;
+      abort_hit[xc][xb] = 1'b1;
+    end
+    for (xe = 0; xe < QUEUE_DEPTH; xe = xe + 1) begin
+      if (u_rec.u_queue.valid_q[xe] && qe_last[xe] &&
+          (u_rec.u_queue.killed_q[xe] || !ch_enable[qe_ch[xe]]) &&
+          (stop_proc || ((u_rec.u_queue.rd_ptr_q == xe) && !launch))) begin
+        xc = qe_ch[xe];
+        xb = qe_bseq[xe];
+        abort_expect[xc] = abort_expect[xc] + 1'b1;
+        abort_twice[xc] = abort_twice[xc] || abort_hit[xc][xb];
+        abort_hit[xc][xb] = 1'b1;
+      end
+    end
+    for (xc = 0; xc < NCH; xc = xc + 1) begin
+      for (xb = 0; xb < BURSTS; xb = xb + 1) begin
+        if (abort_hit[xc][xb] && !(disabled_q[xc][xb] || marked_q[xc][xb] || !ch_enable[xc])) begin
+          abort_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a burst counts once in ABORTED here, never after its last record was launched, and a burst
+  // settled at the ring stage keeps no reservation
+  reg settle_q;
+  reg [CH_W-1:0] settle_ch_q;
+  always @(posedge clk) begin
+    settle_q    <= !init_q && u_rec.u_adm.in_fire && u_rec.u_adm.settle;
+    settle_ch_q <= st_ch;
+    if (!init_q) begin
+      for (c = 0; c < NCH; c = c + 1) begin
+        assert (abort_add[c*PEND_W+:PEND_W] == abort_expect[c]);
+        assert (!abort_twice[c]);
+        assert ((abort_hit[c] & (aborted_q[c] | final_q[c])) == {BURSTS{1'b0}});
+      end
+      assert (!abort_bad);
+      if (settle_q) begin
+        assert (u_rec.u_adm.rem_q[settle_ch_q*(IDX_W+1)+:IDX_W+1] == 0);
+      end
+    end
+  end
+
   // advance the observers
   always @(posedge clk) begin
     if (init_q) begin
@@ -506,6 +594,8 @@ module rb_rec_fv (
         last_bseq_q[c] <= {BSEQ_W{1'b0}};
         cut_q[c]       <= {BURSTS{1'b0}};
         disabled_q[c]  <= {BURSTS{1'b0}};
+        marked_q[c]    <= {BURSTS{1'b0}};
+        aborted_q[c]   <= {BURSTS{1'b0}};
         first_q[c]     <= {BURSTS{1'b0}};
         final_q[c]     <= {BURSTS{1'b0}};
         dropped_q[c]   <= {BURSTS{1'b0}};
@@ -549,8 +639,20 @@ module rb_rec_fv (
           final_q[c][pa_bseq]    <= 1'b0;
           cut_q[c][pa_bseq]      <= 1'b0;
           disabled_q[c][pa_bseq] <= 1'b0;
+          marked_q[c][pa_bseq]   <= 1'b0;
+          aborted_q[c][pa_bseq]  <= 1'b0;
           dropped_q[c][pa_bseq]  <= 1'b0;
           done_q[c][pa_bseq]     <= 1'b0;
+        end
+
+        // a marked record cuts its burst
+        if (pa_fire && !pa_abort && pa_killed && (pa_ch == c)) begin
+          marked_q[c][pa_bseq] <= 1'b1;
+          cut_q[c][pa_bseq]    <= 1'b1;
+        end
+        aborted_q[c] <= aborted_q[c] | abort_hit[c];
+        if (pa_fire && src_new && (pa_ch == c)) begin
+          aborted_q[c][pa_bseq] <= 1'b0;
         end
 
         if (u_rec.u_adm.in_fire && u_rec.u_adm.admit && (st_ch == c)) begin
@@ -755,7 +857,7 @@ module rb_rec_fv (
           assert (!final_q[c][adm_bseq_q[c]] && !dropped_q[c][adm_bseq_q[c]] &&
                   !done_q[c][adm_bseq_q[c]]);
           if (cut_q[c][adm_bseq_q[c]]) begin
-            assert (!(src_open_q[c] && (src_bseq_q[c] == adm_bseq_q[c])));
+            assert (!(src_open_q[c] && !src_marked_q[c] && (src_bseq_q[c] == adm_bseq_q[c])));
             assert (!(st_valid && (st_ch == c) && !st_killed && !st_abort && (st_bseq == adm_bseq_q[c])));
           end else begin
             assert (pred_valid[c] && (pred_bseq[c] == adm_bseq_q[c]) && (pred_cnt[c] == adm_cnt_q[c]) &&
@@ -772,14 +874,33 @@ module rb_rec_fv (
           end
         end
         if (src_owed_q[c]) begin
-          assert (!src_open_q[c] && cut_q[c][src_bseq_q[c]]);
+          assert (src_open_q[c] && src_marked_q[c] && cut_q[c][src_bseq_q[c]]);
           assert ((src_idx_q[c] <= src_count_q[c]) && (src_idx_q[c] != {IDX_W{1'b0}}));
           if (!(st_valid && (st_ch == c))) begin
             assert (u_rec.u_adm.tag_q[c*TAG_W+:TAG_W] == src_tag_q[c]);
           end
         end
+        if (src_marked_q[c]) begin
+          assert (src_open_q[c]);
+        end
         if (src_open_q[c]) begin
-          assert (!disabled_q[c][src_bseq_q[c]]);
+          assert (!aborted_q[c][src_bseq_q[c]] && !final_q[c][src_bseq_q[c]]);
+          assert (src_marked_q[c] || !marked_q[c][src_bseq_q[c]]);
+        end
+
+        // after a disable, every record of the channel in the unit is dead until a live one enters
+        if (src_down_q[c]) begin
+          if (st_valid && (st_ch == c) && !st_abort) begin
+            assert (st_killed);
+          end
+          for (ae = 0; ae < QUEUE_DEPTH; ae = ae + 1) begin
+            if (u_rec.u_queue.valid_q[ae] && (qe_ch[ae] == c)) begin
+              assert (u_rec.u_queue.killed_q[ae]);
+            end
+          end
+        end
+        if (src_open_q[c]) begin
+          assert (src_marked_q[c] || !disabled_q[c][src_bseq_q[c]]);
           assert ((src_idx_q[c] <= src_count_q[c]) && (src_idx_q[c] != {IDX_W{1'b0}}));
           if (st_valid && (st_ch == c)) begin
             assert (!st_abort && (st_bseq == src_bseq_q[c]) && (st_cnt == src_count_q[c]) &&
@@ -800,6 +921,11 @@ module rb_rec_fv (
       // ring stage
       if (st_valid) begin
         assert (st_idx <= st_cnt);
+        if (!st_abort) begin
+          assert (!aborted_q[st_ch][st_bseq] && !final_q[st_ch][st_bseq]);
+          assert (st_killed || !marked_q[st_ch][st_bseq]);
+          assert (!st_killed || disabled_q[st_ch][st_bseq] || marked_q[st_ch][st_bseq]);
+        end
         assert (!st_killed || cut_q[st_ch][st_bseq]);
         assert (st_killed || st_abort || !disabled_q[st_ch][st_bseq]);
         if (st_abort) begin
@@ -838,11 +964,30 @@ module rb_rec_fv (
       for (ae = 0; ae < QUEUE_DEPTH; ae = ae + 1) begin
         if (u_rec.u_queue.valid_q[ae]) begin
           assert (qe_idx[ae] <= qe_cnt[ae]);
+          if (qe_last[ae]) begin
+            assert (!aborted_q[qe_ch[ae]][qe_bseq[ae]] && !final_q[qe_ch[ae]][qe_bseq[ae]]);
+          end
+          if (u_rec.u_queue.killed_q[ae]) begin
+            assert (disabled_q[qe_ch[ae]][qe_bseq[ae]]);
+          end
+
+          // records of one burst, cut or not, stay in index order behind the ring stage
+          if (st_valid && !st_abort && (st_ch == qe_ch[ae]) && (st_bseq == qe_bseq[ae])) begin
+            assert ((st_idx > qe_idx[ae]) && (st_cnt == qe_cnt[ae]));
+          end
+          if (src_open_q[qe_ch[ae]] && (src_bseq_q[qe_ch[ae]] == qe_bseq[ae])) begin
+            assert ((src_idx_q[qe_ch[ae]] > qe_idx[ae]) && (src_count_q[qe_ch[ae]] == qe_cnt[ae]));
+          end
+          if (u_rec.u_queue.valid_q[1-ae] && (qe_ch[1-ae] == qe_ch[ae]) &&
+              (qe_bseq[1-ae] == qe_bseq[ae]) && (u_rec.u_queue.rd_ptr_q == ae)) begin
+            assert ((qe_idx[1-ae] > qe_idx[ae]) && (qe_cnt[1-ae] == qe_cnt[ae]));
+          end
           assert (qe_live[ae] || cut_q[qe_ch[ae]][qe_bseq[ae]]);
           assert (qe_last[ae] == (qe_idx[ae] == qe_cnt[ae]));
         end
         if (qe_live[ae]) begin
           assert (!final_q[qe_ch[ae]][qe_bseq[ae]] && !dropped_q[qe_ch[ae]][qe_bseq[ae]]);
+          assert (!marked_q[qe_ch[ae]][qe_bseq[ae]]);
           assert (!disabled_q[qe_ch[ae]][qe_bseq[ae]]);
           if (qe_idx[ae] == {IDX_W{1'b0}}) begin
             assert (!first_q[qe_ch[ae]][qe_bseq[ae]]);
@@ -884,6 +1029,8 @@ module rb_rec_fv (
       cover (stop_proc && (u_rec.u_adm.rem_q != 0));
       cover (launch && (slot != prod));
       cover (u_rec.u_adm.in_fire && st_abort && u_rec.u_adm.tag_hit && (rem[st_ch] != 0));
+      cover (u_rec.u_adm.in_fire && u_rec.u_adm.settle && u_rec.u_adm.tag_hit && (rem[st_ch] != 0));
+      cover (u_rec.q_entry_cut != 0);
     end
   end
 
