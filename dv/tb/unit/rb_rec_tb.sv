@@ -5,6 +5,7 @@ module rb_rec_tb;
   localparam int MaxOutstanding = 4;
   localparam int WatchdogClocks = 3_000_000;
   localparam logic [3:0] StDropped = 4'd6;
+  localparam logic [3:0] StAborted = 4'd7;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -12,6 +13,7 @@ module rb_rec_tb;
 
   typedef struct {
     bit         abort;
+    bit         killed;
     int         ch;
     int         tag;
     int         idx;
@@ -81,6 +83,7 @@ module rb_rec_tb;
   wire          pa_valid;
   logic         pa_ready;
   logic         pa_abort;
+  wire          pa_killed;
   logic [  5:0] pa_ch;
   logic [  3:0] pa_tag;
   logic [  2:0] pa_msg_idx;
@@ -146,6 +149,7 @@ module rb_rec_tb;
       .pa_valid_i          (pa_valid),
       .pa_ready_o          (pa_ready),
       .pa_abort_i          (pa_abort),
+      .pa_killed_i         (pa_killed),
       .pa_ch_i             (pa_ch),
       .pa_tag_i            (pa_tag),
       .pa_msg_idx_i        (pa_msg_idx),
@@ -206,6 +210,8 @@ module rb_rec_tb;
   int tag_next[Channels];
   int drop_min[Channels];
   int drop_max[Channels];
+  int abort_min[Channels];
+  int abort_max[Channels];
   bit m_running;
   longint m_admitted_slots;  // published plus reserved since the last restart
   longint m_cons_abs;  // records consumed since the last restart
@@ -261,6 +267,17 @@ module rb_rec_tb;
   // one item crosses the parity interface
   function automatic void model_item(input item_t it);
     int b = cur_burst[it.ch];
+    bit live = ch_enable[it.ch] && !it.killed;
+    // A record cut by a disable settles its burst, and the last one counts ABORTED.
+    if (!it.abort && !live && it.idx == it.last_idx) begin
+      abort_min[it.ch]++;
+      abort_max[it.ch]++;
+    end
+    if (!it.abort && !live && it.idx != 0 && b >= 0 && bursts[b].tag == it.tag
+        && bursts[b].admitted && !bursts[b].dead && !bursts[b].aborted) begin
+      m_admitted_slots -= bursts[b].n - bursts[b].got;
+      bursts[b].aborted = 1;
+    end
     if (it.abort) begin
       if (b >= 0 && bursts[b].tag == it.tag && bursts[b].admitted && !bursts[b].dead
           && !bursts[b].aborted && bursts[b].got < bursts[b].n) begin
@@ -280,7 +297,7 @@ module rb_rec_tb;
       nb.launched = 0;
       nb.published = 0;
       free_slots = longint'(ring_size) - 1 - (m_admitted_slots - m_cons_abs);
-      if (!ch_enable[it.ch]) begin
+      if (!live) begin
         nb.dead = 1;
       end else if (m_running && ring_size >= 2 && free_slots >= nb.n) begin
         nb.admitted = 1;
@@ -302,7 +319,7 @@ module rb_rec_tb;
         exp_q.push_back(e);
       end
     end else if (b >= 0 && bursts[b].tag == it.tag && bursts[b].admitted && !bursts[b].dead
-                 && !bursts[b].aborted && bursts[b].got < bursts[b].n && ch_enable[it.ch]) begin
+                 && !bursts[b].aborted && bursts[b].got < bursts[b].n && live) begin
       expect_t e;
       e.it = it;
       e.burst = b;
@@ -363,6 +380,8 @@ module rb_rec_tb;
       cur_burst[c] = -1;
       drop_min[c]  = 0;
       drop_max[c]  = 0;
+      abort_min[c] = 0;
+      abort_max[c] = 0;
     end
     m_running = 0;
     m_published_total = 0;
@@ -383,7 +402,11 @@ module rb_rec_tb;
   longint items_sent = 0;
 
   logic pa_valid_q = 1'b0;
-  assign pa_valid = pa_valid_q;
+  logic pa_killed_q = 1'b0;
+  assign pa_valid  = pa_valid_q;
+
+  // The parity unit's mark covers the present clock, and it holds once a disable has set it.
+  assign pa_killed = pa_valid_q && !pa_abort && (pa_killed_q || !ch_enable[pa_ch]);
 
   // the driver runs through resets, so it can offer an item in the first clock after one
   always @(posedge clk) begin
@@ -392,6 +415,7 @@ module rb_rec_tb;
       drv_q.delete();
     end else begin
       if (pa_valid && pa_ready) begin
+        drv_cur.killed = pa_killed;
         model_item(drv_cur);
         items_sent++;
       end
@@ -400,6 +424,7 @@ module rb_rec_tb;
           drv_cur = drv_q.pop_front();
           pa_valid_q    <= 1'b1;
           pa_abort      <= drv_cur.abort;
+          pa_killed_q   <= drv_cur.killed;
           pa_ch         <= 6'(drv_cur.ch);
           pa_tag        <= 4'(drv_cur.tag);
           pa_msg_idx    <= 3'(drv_cur.idx);
@@ -419,6 +444,8 @@ module rb_rec_tb;
         end else begin
           pa_valid_q <= 1'b0;
         end
+      end else if (pa_killed) begin
+        pa_killed_q <= 1'b1;
       end
     end
   end
@@ -451,6 +478,7 @@ module rb_rec_tb;
   longint         axi_err_pulses = 0;
   longint         drop_pulses = 0;
   int             st_drops              [Channels];
+  int             st_aborts             [Channels];
 
   function automatic bit message_matches(input bit [511:0] data, input bit [7:0] rec[64]);
     for (int k = 0; k < 32; k++) if (data[8*k+:8] != rec[k]) return 0;
@@ -642,7 +670,10 @@ module rb_rec_tb;
   // status pulses and statistics events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < Channels; c++) st_drops[c] = 0;
+      for (int c = 0; c < Channels; c++) begin
+        st_drops[c]  = 0;
+        st_aborts[c] = 0;
+      end
       published_pulses = 0;
       axi_err_pulses = 0;
       drop_pulses = 0;
@@ -651,9 +682,14 @@ module rb_rec_tb;
       if (axi_err) axi_err_pulses++;
       if (drop) drop_pulses++;
       if (st_valid) begin
-        if (st_id != StDropped) fail($sformatf("statistics event id %0d, expected DROPPED", st_id));
+        if (st_id != StDropped && st_id != StAborted)
+          fail($sformatf("statistics event id %0d, expected DROPPED or ABORTED", st_id));
         if (st_inc == 0) fail("statistics event with increment 0");
-        st_drops[st_ch] += int'(st_inc);
+        if (st_id == StDropped) st_drops[st_ch] += int'(st_inc);
+        else st_aborts[st_ch] += int'(st_inc);
+        if (drop != (st_id == StDropped)) fail("DROP pulse does not match a DROPPED event");
+      end else if (drop) begin
+        fail("DROP pulse without a DROPPED event");
       end
     end
   end
@@ -678,6 +714,7 @@ module rb_rec_tb;
                                       int burst_tb);
     item_t it;
     it.abort = 0;
+    it.killed = 0;
     it.ch = ch;
     it.tag = tag;
     it.idx = idx;
@@ -789,6 +826,17 @@ module rb_rec_tb;
              ));
       drop_min[c] = st_drops[c];
       drop_max[c] = st_drops[c];
+      if (st_aborts[c] < abort_min[c] || st_aborts[c] > abort_max[c])
+        fail($sformatf(
+             "%s: channel %0d ABORTED %0d, model %0d to %0d",
+             where,
+             c,
+             st_aborts[c],
+             abort_min[c],
+             abort_max[c]
+             ));
+      abort_min[c] = st_aborts[c];
+      abort_max[c] = st_aborts[c];
     end
   endtask
 
@@ -976,6 +1024,8 @@ module rb_rec_tb;
       int ch = $urandom_range(Channels - 1);
       int other = (ch + 1 + $urandom_range(Channels - 2)) % Channels;
       int tag;
+      int b;
+      bit rest_unsent = 0;
       item_t keep[$];
       ring_restart(32);
       set_backpressure(100, 10 + $urandom_range(30), 100, 2, 100);
@@ -986,12 +1036,17 @@ module rb_rec_tb;
       clocks(5 + $urandom_range(30));
       drv_pause = 1;
       while (pa_valid) @(posedge clk);
-      // the upstream units drop the rest of the burst and send its abort marker
+      // The upstream units drop the rest of the burst and send its abort marker, which they
+      // send only while part of the burst has not left the decoder.
       ch_enable[ch] <= 1'b0;
       skip_deadline = cycle + 2;
-      foreach (drv_q[i]) if (drv_q[i].ch != ch) keep.push_back(drv_q[i]);
+      b = cur_burst[ch];
+      foreach (drv_q[i]) begin
+        if (drv_q[i].ch != ch) keep.push_back(drv_q[i]);
+        else rest_unsent = 1;
+      end
       drv_q = keep;
-      drv_q.push_back(make_abort(ch, tag));
+      if (rest_unsent || pa_valid) drv_q.push_back(make_abort(ch, tag));
       model_mark_skippable(ch);
       clocks(1);
       model_mark_skippable(ch);
@@ -999,10 +1054,215 @@ module rb_rec_tb;
       ch_enable[ch] <= 1'b1;
       drv_pause = 0;
       quiesce();
+      // a burst whose last record was cut in the unit counts ABORTED there
+      if (!rest_unsent && bursts[b].launched < bursts[b].n) begin
+        abort_min[ch]++;
+        abort_max[ch]++;
+      end
       check_quiet($sformatf("disable queued %0d", l));
       if (ring_rsvd != 16'd0) fail("disable queued: reservation not returned");
       consume(32);
     end
+  endtask
+
+  // wait until the queue holds two records, and the ring stage one if asked, behind a held write
+  task automatic fill_behind_held_write(bit stage);
+    while (!(awvalid && dut.q_full && (dut.u_adm.in_valid_q || !stage))) @(posedge clk);
+  endtask
+
+  // the counts of one channel after a directed case, from the settle rule of the specification
+  task automatic expect_counts(string where, int ch, int writes, int aborts, int drops_lo,
+                               int drops_hi, int writes_before, int aborts_before,
+                               int drops_before);
+    if (writes_seen - writes_before != writes)
+      fail($sformatf(
+           "%s: %0d records written, expected %0d", where, writes_seen - writes_before, writes));
+    if (st_aborts[ch] - aborts_before != aborts)
+      fail($sformatf(
+           "%s: ABORTED of channel %0d rose by %0d, expected %0d",
+           where,
+           ch,
+           st_aborts[ch] - aborts_before,
+           aborts
+           ));
+    if (st_drops[ch] - drops_before < drops_lo || st_drops[ch] - drops_before > drops_hi)
+      fail($sformatf(
+           "%s: DROPPED of channel %0d rose by %0d, expected %0d to %0d",
+           where,
+           ch,
+           st_drops[ch] - drops_before,
+           drops_lo,
+           drops_hi
+           ));
+    if (ring_rsvd != 16'd0) fail($sformatf("%s: RING_RSVD %0d left, expected 0", where, ring_rsvd));
+  endtask
+
+  // bursts of a channel whose records were cut in the unit are settled, not open
+  function automatic void model_settle_cut(int ch);
+    foreach (bursts[b]) begin
+      if (bursts[b].ch == ch && bursts[b].admitted && !bursts[b].dead && bursts[b].launched < bursts[b].n)
+        bursts[b].aborted = 1;
+    end
+  endfunction
+
+  task automatic phase_disable_settle();
+    item_t part[$];
+    int wb, ab, db;
+    $display("[%0d] phase disable settle: cut last records, reservations and ABORTED", cycle);
+    ring_restart(16);
+    set_backpressure(100, 100, 100, 2, 100);
+
+    // a one-message burst marked at the parity interface
+    $display("[%0d]   one-message burst marked killed", cycle);
+    wb = int'(writes_seen);
+    ab = st_aborts[33];
+    db = st_drops[33];
+    add_burst(part, 33, 1, 0, 0);
+    part[0].killed = 1;
+    drv_q.push_back(part.pop_front());
+    quiesce();
+    check_quiet("marked one-message burst");
+    expect_counts("marked one-message burst", 33, 0, 1, 0, 0, wb, ab, db);
+
+    // an admitted burst whose last message is marked
+    $display("[%0d]   last message of an admitted burst marked killed", cycle);
+    wb = int'(writes_seen);
+    ab = st_aborts[34];
+    db = st_drops[34];
+    add_burst(part, 34, 2, 0, 0);
+    part[1].killed = 1;
+    drv_q.push_back(part.pop_front());
+    quiesce();
+    drv_q.push_back(part.pop_front());
+    quiesce();
+    check_quiet("marked last message");
+    expect_counts("marked last message", 34, 1, 1, 0, 0, wb, ab, db);
+
+    // a burst whose first message is marked is never admitted
+    $display("[%0d]   every message of a three-message burst marked killed", cycle);
+    wb = int'(writes_seen);
+    ab = st_aborts[35];
+    db = st_drops[35];
+    add_burst(part, 35, 3, 0, 0);
+    foreach (part[i]) part[i].killed = 1;
+    while (part.size() > 0) drv_q.push_back(part.pop_front());
+    quiesce();
+    check_quiet("marked burst");
+    expect_counts("marked burst", 35, 0, 1, 0, 0, wb, ab, db);
+
+    // an abort marker after a marked message: the decoder counts the burst, not the unit
+    $display("[%0d]   abort marker after a marked message", cycle);
+    wb = int'(writes_seen);
+    ab = st_aborts[39];
+    db = st_drops[39];
+    add_burst(part, 39, 3, 0, 0);
+    part[1].killed = 1;
+    drv_q.push_back(part[0]);
+    quiesce();
+    drv_q.push_back(part[1]);
+    drv_q.push_back(make_abort(39, part[0].tag));
+    part.delete();
+    quiesce();
+    check_quiet("abort after marked message");
+    expect_counts("abort after marked message", 39, 1, 0, 0, 0, wb, ab, db);
+    consume(16);
+
+    // a burst refused at admission whose last message is then marked counts in both
+    $display("[%0d]   refused burst with a marked last message", cycle);
+    ring_restart(4);
+    add_burst(lanes[37], 37, 3, 0, 0);
+    merge_lanes(lanes);
+    quiesce();
+    wb = int'(writes_seen);
+    ab = st_aborts[36];
+    db = st_drops[36];
+    add_burst(part, 36, 2, 0, 0);
+    part[1].killed = 1;
+    while (part.size() > 0) drv_q.push_back(part.pop_front());
+    quiesce();
+    check_quiet("refused then marked");
+    expect_counts("refused then marked", 36, 0, 1, 1, 1, wb, ab, db);
+    consume(3);
+
+    // records discarded from the queue after a disable and enable, behind a held write
+    $display("[%0d]   queued last records cut by a disable and enable", cycle);
+    ring_restart(16);
+    set_backpressure(0, 100, 100, 2, 100);
+    wb = int'(writes_seen);
+    ab = st_aborts[38];
+    db = st_drops[38];
+    for (int i = 0; i < 4; i++) add_burst(lanes[38], 38, 1, 0, 0);
+    merge_lanes(lanes);
+    fill_behind_held_write(1);
+    ch_enable[38] <= 1'b0;
+    skip_deadline = cycle + 2;
+    model_mark_skippable(38);
+    clocks(2);
+    ch_enable[38] <= 1'b1;
+    clocks(4);
+    aw_pct = 100;
+    quiesce();
+    abort_min[38] += 3;
+    abort_max[38] += 3;
+    model_settle_cut(38);
+    check_quiet("queued records cut");
+    expect_counts("queued records cut", 38, 1, 3, 0, 0, wb, ab, db);
+    consume(16);
+
+    // a message whose mark rises while it waits at the interface, enabled again before it moves
+    $display("[%0d]   mark raised on a waiting message, then the channel enabled again", cycle);
+    set_backpressure(0, 100, 100, 2, 100);
+    wb = int'(writes_seen);
+    ab = st_aborts[42];
+    db = st_drops[42];
+    for (int i = 0; i < 4; i++) add_burst(lanes[43], 43, 1, 0, 0);
+    merge_lanes(lanes);
+    add_burst(part, 42, 1, 0, 0);
+    drv_q.push_back(part.pop_front());
+    fill_behind_held_write(1);
+    while (!(pa_valid && pa_ch == 6'd42)) @(posedge clk);
+    ch_enable[42] <= 1'b0;
+    clocks(2);
+    ch_enable[42] <= 1'b1;
+    clocks(4);
+    aw_pct = 100;
+    quiesce();
+    check_quiet("mark raised while waiting");
+    expect_counts("mark raised while waiting", 42, 4, 1, 0, 0, wb, ab, db);
+    consume(16);
+
+    // a stop that meets a disable of a queued last record: ABORTED once, DROPPED 0 or 1
+    $display("[%0d]   stop meeting a disable of a queued last record", cycle);
+    ring_restart(16);
+    set_backpressure(0, 100, 100, 2, 100);
+    busy_check = 0;
+    wb = int'(writes_seen);
+    ab = st_aborts[40];
+    db = st_drops[40];
+    add_burst(lanes[41], 41, 1, 0, 0);
+    add_burst(lanes[41], 41, 1, 0, 0);
+    merge_lanes(lanes);
+    while (!(awvalid && (dut.u_queue.valid_q != 2'b00))) @(posedge clk);
+    add_burst(lanes[40], 40, 1, 0, 0);
+    merge_lanes(lanes);
+    fill_behind_held_write(0);
+    ch_enable[40] <= 1'b0;
+    ring_enable   <= 1'b0;
+    m_running = 0;
+    model_mark_skippable(40);
+    clocks(4);
+    ch_enable[40] <= 1'b1;
+    aw_pct = 100;
+    quiesce();
+    model_settle_stop();
+    if (drop_min[40] > 0) drop_min[40]--;
+    abort_min[40]++;
+    abort_max[40]++;
+    check_quiet("stop meets disable");
+    expect_counts("stop meets disable", 40, 1, 1, 0, 1, wb, ab, db);
+    busy_check = 1;
+    consume(16);
+    set_backpressure(70, 70, 70, 6, 70);
   endtask
 
   task automatic phase_stop_restart();
@@ -1177,6 +1437,7 @@ module rb_rec_tb;
     phase_random(30, 64);
     phase_channel_disable();
     phase_disable_queued(12);
+    phase_disable_settle();
     phase_stop_restart();
     phase_stop_traffic(12);
     phase_error(12);
