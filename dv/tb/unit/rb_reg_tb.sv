@@ -11,6 +11,7 @@ module rb_reg_tb;
   localparam longint WatchdogClocks = 200_000;
   localparam int MaxBitErrors = 512;
   localparam int MaxDropped = 7;
+  localparam int MaxRecordAborts = 2;
   localparam logic [15:0] RegStatus = 16'h0004;
   localparam logic [15:0] StBase = 16'h2000;
   localparam int StStride = 64;
@@ -209,13 +210,20 @@ module rb_reg_tb;
         end
       end
 
-      // two ring stops a period, each dropping up to 7 on every channel in 64 clocks
+      // Two ring stops a period, each dropping up to 7 on every channel in 64 clocks. In odd
+      // periods the first stop gives way to cut last records, which count ABORTED on the
+      // decoder's channel of the same clock and land in the same sum.
       PortRecords: begin
         if (offset < Channels || (offset > Channels && offset <= 2 * Channels)) begin
           e.valid = 1;
           e.channel = Channels - 1 - (offset < Channels ? offset : offset - Channels - 1);
           e.counter = Dropped;
           e.amount = 1 + int'($urandom_range(MaxDropped - 1));
+          if (period % 2 == 1 && offset < Channels) begin
+            e.channel = Channels - 1 - offset / 2;
+            e.counter = Aborted;
+            e.amount = 1 + int'($urandom_range(MaxRecordAborts - 1));
+          end
         end
       end
       default: ;
