@@ -1132,25 +1132,29 @@ RAM takes at least 63 increments in 64 clocks while events wait.
    * - 4: decoder
      - ``ABORTED``
      - one a clock, each channel at most once a burst, after a varying wait in the decoder
-     - 4-bit sum per channel
+     - 4-bit sum per channel, which also takes the records port's ``ABORTED``
    * - 5, 6, 7: parity
      - ``MESSAGES``, ``CRC_FAIL``, ``BIT_ERRORS``
      - one a message, at least 32 clocks apart
      - FIFO
    * - 8: records
-     - ``DROPPED`` (up to 7 an event)
-     - one a clock, up to 64 in a row at a ring stop
-     - 8-bit sum per channel
+     - ``DROPPED`` and ``ABORTED`` (up to 7 an event)
+     - one a clock, up to 128 in a row at a ring stop
+     - 8-bit sum per channel for ``DROPPED``, the decoder port's sums for ``ABORTED``
 
 A channel's symbols are at least 64 clocks apart, and its detector stays gated from a detection
 until the header's result 32 symbols later, so a lane port posts one counter of one channel at
 most once in 2,048 clocks. A 1-bit sum therefore never overflows if every waiting event is
 counted within 2,048 clocks. The decoder's abort markers of one channel can leave close together
 after a long wait, but the channel has at most two bursts in the decoder, so its 4-bit sum holds
-them. In any 2,048 clocks the lanes post at most 320 events (one for each channel and counter),
-the decoder port 64, the parity ports 192 and the records port 128, 704 in all. Because the RAM
-takes at least 63 of them in 64 clocks, the ports and the queue are empty again within about 720
-clocks of any event. The register checker asserts that they empty within 1,024 clocks
+them. The records port's ``ABORTED`` events are added into the same sums in the clock they arrive,
+beside the decoder's, so that counter needs no second sum. The records unit keeps a channel's
+``ABORTED`` in a 3-bit count until it posts it, and holds at most three last records of a channel
+(the ring stage and two queue entries), so a sum takes at most 2 from the decoder and 7 from the
+records port before it is picked. In any 2,048 clocks the lanes post at most 320 events (one for
+each channel and counter), the decoder port 64, the parity ports 192 and the records port 192 (two
+stops and one cut last record per channel), 768 in all. Because the RAM takes at least 63 of them
+in 64 clocks, the ports and the queue are empty again within about 780 clocks of any event. The register checker asserts that they empty within 1,024 clocks
 (``a_busy_bound``), and that no event meets a full FIFO or a sum that cannot take it
 (``a_port_room``). A waiting parity port is granted within nine grants, about ten clocks, which
 is shorter than the 32 clocks between its events, so its FIFO holds at most one.
@@ -1160,3 +1164,73 @@ into a two-entry FIFO in front of the arbiter and clears it in the same clock. A
 arrives in that clock starts a new sum. The port picks only while that FIFO is not full, so the
 pick (a 64-way and a 16-way priority encoder) and the clear never wait for a grant, and the port
 still delivers one event a clock.
+
+Disable in the records path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each message from the parity unit carries a killed mark (``pa_killed_i``), set when its channel's
+enable was low in at least one clock since the decoder's liveness test of the message, the present
+clock included. The ring stage discards a message that arrives marked or whose channel is disabled
+in any clock while it waits there. The record queue discards an entry whose channel is disabled in
+any clock while it waits, the clock of its launch included. A record lost for a disable is
+therefore never written, even when the channel is enabled again before the record moves.
+
+A record discarded for a disable at the ring stage returns all that its burst still holds of its
+reservation, and the burst takes no further record. An entry discarded from the queue returns its
+own slot. When the discarded record is its burst's last (message index equal to the count), the
+records unit counts ``ABORTED`` once for the channel, because the decoder sends no abort marker
+once a burst's last message has left it. A burst whose later messages are still in the decoder
+gets the decoder's abort marker instead, which returns the rest of the reservation and is counted
+by the decoder alone. The table gives the outcome for each case.
+
+.. list-table:: Bursts cut by a disable in the records path
+   :header-rows: 1
+
+   * - case
+     - records written
+     - reservation
+     - ``ABORTED`` from the records unit
+     - ``DROPPED``
+   * - one-message burst discarded at the ring stage
+     - none
+     - none taken
+     - 1
+     - 0
+   * - first message discarded, the rest discarded behind it
+     - none
+     - none taken
+     - 1, at the last message
+     - 0
+   * - first message discarded, the rest still in the decoder
+     - none
+     - none taken
+     - 0, the decoder's marker counts it
+     - 0
+   * - admitted burst, a later message discarded at the ring stage
+     - the records before it
+     - the rest returned there
+     - 1 if that message or a later one is the last
+     - 0
+   * - burst refused at admission, last message discarded
+     - none
+     - none taken
+     - 1
+     - 1, at the refusal
+   * - queue entry discarded
+     - the records before it
+     - its slot returned
+     - 1 if it is the last
+     - 0
+   * - stop or error response with a discarded last record in the queue
+     - the writes already issued
+     - cleared by the stop
+     - 1
+     - 0 or 1, as the stop finds the entry
+   * - abort marker after a discarded message
+     - the records before it
+     - nothing left to return
+     - 0
+     - 0
+
+A burst whose last record is discarded after a stop has counted it as dropped counts in both
+counters, which the specification allows for a disable shortly before a stop.

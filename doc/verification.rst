@@ -1170,7 +1170,8 @@ every top-level test checks them at full size, with the exceptions given below.
      - cover, depth 14 (Yices)
      - a complete burst published, an error response with writes outstanding, a refused burst, a
        stop that cuts an admitted burst, a write launched while an earlier one is unanswered, an
-       abort marker that returns a reservation
+       abort marker that returns a reservation, a cut last record that returns one, a cut last
+       record that leaves the queue
 
 The ``bound`` task reads the same harness and RTL with the assertions of the ``prove`` task
 taken as assumptions, which is sound because ``prove`` shows them in every reachable state. It
@@ -1206,9 +1207,11 @@ and ring index widths set to the small values above, and drives it with a parity
 an AXI4 subordinate. The proof rests on these assumptions about them and about software:
 
 - The source sends, per channel, bursts of 1 to 4 records in index order with one tag and burst
-  number, and may end a burst early with an abort marker after its first record. It sends
-  nothing for a disabled channel, except the abort marker of a burst that the disable cut, which
-  may follow at any later time unless the channel's next burst starts first.
+  number, and may end a burst early with an abort marker after its first record. After a
+  disable it sends the rest of an open burst only with the killed mark set, ends the burst with
+  an abort marker, or gives the burst up and starts the next one once the channel is enabled
+  again. It may also mark any message of a channel that was disabled since its last unmarked
+  message, and it starts no burst while the channel is disabled.
 - The source does not reuse a burst number that the ring stage, the queue, a write in flight,
   the burst table or the last launch of the channel still holds. The harness cuts the unit's
   16-bit burst number to 3 bits, and the full-width number cannot wrap while a burst is in the
@@ -1229,7 +1232,11 @@ The message bits are left free. The ``prove`` task shows in every reachable stat
   last one, and a channel's next burst starts only after the previous one was written in full or
   was cut by an abort, a disable, a stop or an error response;
 - no record of a burst is written after a disable of its channel, even if the channel is enabled
-  again before the record leaves;
+  again before the record leaves, and none of a burst that had a message marked killed;
+- each ``ABORTED`` count of the records unit belongs to one burst whose last record was discarded
+  for a disable (at the ring stage, from the queue head or in a stop's flush), no burst is counted
+  twice or after its last record was written, and a burst settled at the ring stage keeps no
+  reservation;
 - each dropped-burst count is attributed to one burst (refused at admission, cut by a stop, or
   ending in a write at or after a failed one), no burst is counted twice, no burst whose last
   record was published is counted, and the last record of a counted burst is never published.
@@ -1243,8 +1250,9 @@ come for admitted bursts, the records waiting in the queue and the outstanding w
 In simulation, ``rb_rec_chk`` checks these properties at full size as ``a_ring_slot``,
 ``a_reserved_free``, ``a_reserved_outstanding``, ``a_record_order``, ``a_record_complete``,
 ``a_last_flag``, ``a_first_once``, ``a_after_final``, ``a_after_disable``, ``a_drop_attributed``,
-``a_drop_twice`` and ``a_published_dropped``, and bounds the drop count by the bursts that
-reached the ring stage (``a_drop_once``). An abort marker carries no burst sequence number, so ``a_record_complete``
+``a_drop_twice``, ``a_published_dropped`` and ``a_abort_attributed``, bounds the drop count by the
+bursts that reached the ring stage (``a_drop_once``), and checks that ``RING_RSVD`` is zero when
+the unit holds nothing and no burst of any channel is still arriving (``a_reserved_idle``). An abort marker carries no burst sequence number, so ``a_record_complete``
 excuses every open burst of the channel after a marker, until one of them completes. The checker
 keeps its burst flags by the low 8 bits of the burst sequence number, which is enough because
 the unit holds at most seven records.
