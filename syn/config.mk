@@ -56,6 +56,14 @@ export POST_CTS_TCL = $(RB_HOME)/syn/hold_repair.tcl
 export RB_HOLD_BUFFER_PERCENT = 50
 endif
 
+# Repair hold in the decoder's output unit the same way, with up to 50 %. With the reset input
+# timed and the killed mark added, its default repairs stopped at their limit and left 123 ends
+# short by up to 6.6 ps at BC.
+ifeq ($(DESIGN_NAME),rb_dec_out)
+export POST_CTS_TCL = $(RB_HOME)/syn/hold_repair.tcl
+export RB_HOLD_BUFFER_PERCENT = 50
+endif
+
 # Repair hold in the register block the same way, with up to 60 %. The APB write data reaches
 # some 6,000 registers there, and the port clock has one latency over both corners, so these
 # inputs read about 100 ps early at WC. With the default limit both repairs of the flow stopped
