@@ -676,9 +676,13 @@ starts the channel with fresh state in every unit: the timing loop at its nomina
 detector armed, an empty soft buffer and a burst sequence number of 0.
 
 Clearing ``CH_CTRL.ENABLE`` aborts the channel's burst in any unit, including a chunk in the
-decoder. Records already written stand, records of the channel not yet admitted to the ring are
-discarded, and the burst's reservation is returned. An aborted burst after a valid header counts
-once in ``ABORTED``. ``CH_STATUS.DRAINED`` is set once nothing of the channel is left in flight: every record of
+decoder. A record of the channel whose write address is first presented in the clock after the
+disable write completes, or earlier, is written. Every later record of the old enable is
+discarded, even if the channel is enabled again before it would be sent, and the burst's unused
+reservation is returned. A burst counts once in ``ABORTED`` when its channel is disabled after a
+valid header and before its last record is sent, whichever unit holds the burst then. A burst
+that was refused at admission and whose last message had not passed the ring stage then counts
+in both ``DROPPED`` and ``ABORTED``. ``CH_STATUS.DRAINED`` is set once nothing of the channel is left in flight: every record of
 the channel that will be written has its write response, and no later record of the old enable
 is written.
 Other channels are never disturbed. Enabling the channel again before it has drained is allowed.
