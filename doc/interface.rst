@@ -370,8 +370,10 @@ Restart
    Setting ``RING_CTRL.ENABLE`` while ``STATUS.RING_IDLE`` is set clears ``RING_PROD``,
    ``RING_CONS``, ``RING_FAIL`` and ``STATUS.RING_STOPPED``. Program ``RING_BASE`` and
    ``RING_SIZE`` while the ring is disabled. Setting the enable bit while the ring is not yet idle
-   is ignored. A read in the access that follows the enable write already returns the cleared
-   values, and a burst that reaches the ring after that write is admitted to the restarted ring.
+   is ignored. The restart takes effect in the clock after the enable write's APB access
+   completes. A read whose setup phase is in that clock or later returns the cleared values, and
+   a first record that reaches the ring stage in that clock or later is tested against the
+   restarted ring. One that reaches it earlier finds the ring disabled and its burst is dropped.
 
 Registers
 ---------
