@@ -23,10 +23,11 @@ the record checker.
        ``tready``, drives ``tvalid`` low for a ``-`` line, optionally inserts random idle clocks,
        and records the clock at which each line was accepted
    * - ``rb_apb_master``
-     - write, read, poll and check tasks, and the interpreter for ``setup.txt`` and ``final.txt``
+     - write, read, poll and check tasks, a write followed by a read with no idle clock between
+       them, and the interpreter for ``setup.txt`` and ``final.txt``
    * - ``rb_axi_mem``
      - AXI4 write subordinate with random ``awready`` and ``wready``, a settable write response
-       latency, an error response on a chosen write, write responses held until the testbench
+       latency, an error response on chosen writes, write responses held until the testbench
        releases each on a chosen clock, and reset with the block
    * - ``rb_ring_chk``
      - reads ``expected.txt`` and checks every record read from the ring
@@ -270,7 +271,9 @@ records before it are checked as usual, so each channel's records must be the fi
 list, in order. At the end the checker reads ``STATUS``, ``RING_PROD``, ``RING_FAIL`` and
 ``AXI_ERR`` and requires ``RING_STOPPED`` and ``RING_IDLE`` set, ``RING_PROD`` and
 ``RING_FAIL.SLOT`` at the failed slot, ``RING_FAIL.LATER`` equal to the number of later writes
-that the memory answered with OKAY, and one error counted.
+that the memory answered with OKAY, and one error counted. A list of write numbers, separated by
+commas, gives an error response in each of several rings. The restart after each one makes the
+same checks once the ring has stopped, and ``AXI_ERR`` must count every error so far.
 
 With ``axi_error N`` and a restart action ``S`` the checks above are made when the ring has
 stopped, before the restart, and the checker is strict again afterwards: bursts cut by the stop
@@ -283,6 +286,27 @@ Restart
    records, checks ``RING_RSVD`` is 0, reprograms ``RING_BASE`` and ``RING_SIZE``, enables the
    ring, and checks that ``RING_PROD``, ``RING_CONS`` and ``RING_FAIL`` read 0 and
    ``STATUS.RING_STOPPED`` is clear.
+
+Restart read back at once
+   ``S <register> <filler>`` first waits until a write of channel ``filler`` has completed in the
+   ring, and checks the error stop if that ring had an error response. The register
+   (``RING_PROD``, ``RING_CONS``, ``RING_FAIL`` or ``STATUS``, by address) must not read its
+   cleared value before the restart (for ``STATUS``, ``RING_STOPPED`` must be set). Its read then
+   has its setup phase in the clock right after the enable write completes and must return the
+   cleared value. The checks of ``S`` follow.
+
+   ``S <register> <filler> <probe> <offset>`` also places the enable write against the next
+   record of channel ``probe``. That record is expected on AW at the clock in which its last lane
+   line was accepted plus the latency, from last line to address handshake, of the last record
+   matched. The enable write is timed by the write just before it and completes ``offset`` clocks
+   before that clock. At the end the testbench prints for each probe the clocks from the enable
+   write to its expected address and whether it was written. A written probe must have its
+   address accepted at exactly the expected clock, or the placement is not known. The probes must
+   then split at one number of clocks: a record due fewer clocks after the enable write is
+   dropped, because it met the ring while it was still disabled, and every other record is
+   written, in slot 0. Where a probe may be missing, one must be dropped and another, due one
+   clock later, written, so that the placements reach the first clock in which the restarted
+   ring admits a record.
 
 With ``reset_line L`` the case runs twice. The first pass stops both lanes when lane 0 has passed
 line L, lets the software loop finish its last access and asserts ``rst_n`` between clock edges,
@@ -427,6 +451,12 @@ must parse, or the run fails.
         - wait 64 clocks, drain the ring and end the channel's current enable in the checker
       * - ``S``
         - restart the ring as software must (see Restart)
+      * - ``S <register> <filler>``
+        - restart after a write of the channel, with the register read right after the enable
+          write (see Restart read back at once)
+      * - ``S <register> <filler> <probe> <offset>``
+        - the same, with the enable write placed ``offset`` clocks before the probe channel's
+          next record is expected on AW
       * - ``H <clocks>``
         - software stops advancing ``RING_CONS`` for that many clocks; meanwhile it reads
           ``RING_PROD`` and ``RING_RSVD`` to measure how long the ring has no room for the
@@ -503,7 +533,8 @@ must parse, or the run fails.
           defaults 2 and 6
         - no
       * - ``axi_error``
-        - number of the write, from 0 after reset, that gets an SLVERR response
+        - numbers of the writes, from 0 after reset and separated by commas, that get an SLVERR
+          response
         - no
       * - ``reset_line``
         - lane 0 line at which the block is reset in traffic, then the case runs again

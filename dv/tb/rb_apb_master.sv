@@ -34,9 +34,11 @@ module rb_apb_master
     pwdata  = '0;
   end
 
-  // Run one transfer and wait for pready.
-  task automatic transfer(input bit is_write, input bit [15:0] address, input bit [31:0] data,
-                          output bit [31:0] read_data, output bit error);
+  // Run transfers back to back and wait for pready on each. Every setup phase after the first
+  // is driven in the clock right after the previous access completes.
+  task automatic transfer_chain(input bit is_write[$], input bit [15:0] address[$],
+                                input bit [31:0] data[$], output bit [31:0] read_data[$],
+                                output bit error[$], output time ends[$]);
     int wait_clocks;
 
     // wait for reset and for a transfer already in progress
@@ -47,42 +49,66 @@ module rb_apb_master
     // writes of one signal in one time step out of order when they come from different calls.
     if (last_end == $time) @(posedge clk);
 
-    // setup phase
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= is_write;
-    paddr   <= address;
-    pwdata  <= is_write ? data : 32'h0;
-    @(posedge clk);
+    read_data.delete();
+    error.delete();
+    ends.delete();
+    foreach (address[k]) begin
+      bit [31:0] value;
+      bit failed;
 
-    // access phase
-    penable <= 1'b1;
-    wait_clocks = 0;
-    do begin
+      // setup phase
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= is_write[k];
+      paddr   <= address[k];
+      pwdata  <= is_write[k] ? data[k] : 32'h0;
       @(posedge clk);
-      wait_clocks++;
-    end while (!pready && wait_clocks < ready_limit && rst_n);
-    read_data = prdata;
-    error = pslverr;
 
-    // A reset abandons the transfer, so it is dropped without an error.
-    if (!rst_n) begin
-      $display("apb: %s 0x%04h abandoned by the reset", is_write ? "write" : "read", address);
-      abandoned++;
-      read_data = '0;
-      error = 0;
-    end else if (!pready) begin
-      $display("ERROR: APB %s 0x%04h: no pready within %0d clocks", is_write ? "write" : "read",
-               address, ready_limit);
-      errors++;
-      error = 1;
+      // access phase
+      penable <= 1'b1;
+      wait_clocks = 0;
+      do begin
+        @(posedge clk);
+        wait_clocks++;
+      end while (!pready && wait_clocks < ready_limit && rst_n);
+      value  = prdata;
+      failed = pslverr;
+
+      // A reset abandons the transfer, so it is dropped without an error.
+      if (!rst_n) begin
+        $display("apb: %s 0x%04h abandoned by the reset", is_write[k] ? "write" : "read",
+                 address[k]);
+        abandoned++;
+        value  = '0;
+        failed = 0;
+      end else if (!pready) begin
+        $display("ERROR: APB %s 0x%04h: no pready within %0d clocks",
+                 is_write[k] ? "write" : "read", address[k], ready_limit);
+        errors++;
+        failed = 1;
+      end
+      read_data.push_back(value);
+      error.push_back(failed);
+      ends.push_back($time);
+      transfers++;
+      if (!rst_n) break;
     end
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
     last_end = $time;
-    transfers++;
     busy = 0;
+  endtask
+
+  // Run one transfer and wait for pready.
+  task automatic transfer(input bit is_write, input bit [15:0] address, input bit [31:0] data,
+                          output bit [31:0] read_data, output bit error);
+    bit [31:0] values[$];
+    bit failures[$];
+    time ends[$];
+    transfer_chain('{is_write}, '{address}, '{data}, values, failures, ends);
+    read_data = values[0];
+    error = failures[0];
   endtask
 
   // Write a register; pslverr counts as an error.
@@ -167,6 +193,33 @@ module rb_apb_master
     if ((data & mask) != value) begin
       $display("ERROR: APB read 0x%04h gave 0x%08h, masked 0x%08h, expected 0x%08h", address, data,
                data & mask, value);
+      errors++;
+    end
+  endtask
+
+  // Write a register and read another in the clock right after the write completes, and
+  // compare the masked read value. pslverr on either counts as an error. Returns the time at
+  // which the write completed.
+  task automatic write_then_check(input bit [15:0] write_address, input bit [31:0] data,
+                                  input bit [15:0] read_address, input bit [31:0] mask,
+                                  input bit [31:0] value, output time write_end);
+    bit [31:0] values[$];
+    bit failures[$];
+    time ends[$];
+    transfer_chain('{1'b1, 1'b0}, '{write_address, read_address}, '{data, 32'h0}, values,
+                   failures, ends);
+    write_end = ends.size() > 0 ? ends[0] : last_end;
+    written[write_address] = data;
+    if (values.size() < 2) return;
+    if (failures[0] || failures[1]) begin
+      $display("ERROR: APB write 0x%04h = 0x%08h then read 0x%04h failed", write_address, data,
+               read_address);
+      errors++;
+    end
+    if ((values[1] & mask) != value) begin
+      $display("ERROR: APB read 0x%04h right after writing 0x%08h to 0x%04h gave 0x%08h, %s",
+               read_address, data, write_address, values[1],
+               $sformatf("masked 0x%08h, expected 0x%08h", values[1] & mask, value));
       errors++;
     end
   endtask

@@ -32,6 +32,7 @@ module rb_axi_mem
     bit [39:0] address;
     bit [3:0]  id;
     int        number;
+    longint    aw_at;
   } address_t;
 
   typedef struct {
@@ -45,6 +46,7 @@ module rb_axi_mem
     int         number;
     bit [1:0]   resp;
     longint     ready_at;
+    longint     aw_at;
     bit [511:0] data;
   } response_t;
 
@@ -54,7 +56,7 @@ module rb_axi_mem
   int                  w_backpressure = 25;
   int                  b_latency = 2;
   int                  b_jitter = 6;
-  int                  error_write = -1;
+  int                  error_writes            [$];
   bit          [ 39:0] ring_base = '0;
   int                  ring_size = 0;
   longint              stall_until = -1;
@@ -73,9 +75,12 @@ module rb_axi_mem
   longint              first_aw_edge = -1;
   longint              first_w_edge = -1;
 
-  // stored records and the clock of their write response
+  // stored records, the clock of their address handshake and of their write response, and
+  // the channels whose writes have completed
   bit          [511:0] records                 [bit   [39:0]];
+  longint              aw_clock                [bit   [39:0]];
   longint              response_clock          [bit   [39:0]];
+  bit                  channel_done            [int];
 
   // slots holding a record that software has not read
   bit                  unread                  [int];
@@ -137,6 +142,7 @@ module rb_axi_mem
     response.address = aw_queue[0].address;
     response.id = aw_queue[0].id;
     response.number = aw_queue[0].number;
+    response.aw_at = aw_queue[0].aw_at;
     response.data = '0;
     for (int k = 0; k < beats; k++) begin
       if (k < BeatsPerRecord) response.data[BeatBits*k+:BeatBits] = w_queue[k].data;
@@ -146,7 +152,8 @@ module rb_axi_mem
                beats);
       errors++;
     end
-    response.resp = (response.number == error_write) ? RespSlverr : RespOkay;
+    response.resp = RespOkay;
+    foreach (error_writes[k]) if (error_writes[k] == response.number) response.resp = RespSlverr;
     random_state = next_random(random_state);
     jitter = random_state % $unsigned(b_jitter + 1);
     response.ready_at = cycle + longint'(b_latency) + longint'(jitter);
@@ -163,8 +170,10 @@ module rb_axi_mem
     slot   = (ring_size > 0) ? int'(offset / 64) : -1;
     writes_done++;
     last_response_edge = cycle;
+    channel_done[unpack_record(response.data).channel] = 1;
     if (response.resp == RespOkay) begin
       records[response.address] = response.data;
+      aw_clock[response.address] = response.aw_at;
       response_clock[response.address] = cycle;
       if (slot >= 0) unread[slot] = 1;
       if (error_response_at >= 0) later_okay++;
@@ -191,7 +200,9 @@ module rb_axi_mem
     next_slot = 0;
     unread.delete();
     records.delete();
+    aw_clock.delete();
     response_clock.delete();
+    channel_done.delete();
     error_response_at = -1;
     failed_slot = -1;
     later_okay = 0;
@@ -233,7 +244,9 @@ module rb_axi_mem
       first_w_edge = -1;
       unread.delete();
       records.delete();
+      aw_clock.delete();
       response_clock.delete();
+      channel_done.delete();
       error_response_at = -1;
       failed_slot = -1;
       later_okay = 0;
@@ -260,6 +273,7 @@ module rb_axi_mem
         entry.address = awaddr;
         entry.id = awid;
         entry.number = writes_issued;
+        entry.aw_at = cycle;
         aw_queue.push_back(entry);
         writes_issued++;
         awvalid_since = -1;

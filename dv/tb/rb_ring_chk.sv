@@ -49,6 +49,7 @@ module rb_ring_chk
   int              errors = 0;
   int              records = 0;
   int              matched = 0;
+  int              last_match = -1;
   int              unmatched = 0;
   int unsigned     next_record_seq = 0;
   longint          worst_latency = -1;
@@ -256,6 +257,7 @@ module rb_ring_chk
     next_record_seq = 0;
     records = 0;
     matched = 0;
+    last_match = -1;
     unmatched = 0;
     worst_latency = -1;
     $display("ring: checker restarted");
@@ -611,6 +613,7 @@ module rb_ring_chk
       return;
     end
     matched++;
+    last_match = n;
     check_model_fields(got, n);
 
     // Measure latency from the last sample of the burst. Records before the last one

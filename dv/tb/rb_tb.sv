@@ -78,6 +78,7 @@ module rb_tb;
   int                      b_latency;
   int                      b_jitter;
   int                      axi_error;
+  int                      axi_errors[$];
   real                     min_found;
   int                      poll_clocks;
   longint                  watchdog_clocks;
@@ -98,7 +99,7 @@ module rb_tb;
   longint                  release_clock;
   bit                      draining;
   longint                  hold_until;
-  bit                      error_checked;
+  int                      errors_checked;
   bit                      has_restart;
   int                      groups_running;
   longint                  min_full_clocks;
@@ -106,6 +107,19 @@ module rb_tb;
   int                      largest_burst;
   bit                      reset_busy;
   bit                      reset_asserted;
+
+  // restarts placed against a probe channel's next record, and the clock of each matched
+  // record's address handshake, by expected record
+  typedef struct {
+    int     channel;
+    int     expected;
+    longint enable_edge;
+    longint predicted;
+    bit     optional;
+  } probe_t;
+  probe_t                  probes[$];
+  longint                  match_aw[int];
+  int                      latest_match;
 
   // interrupt checks
   bit                      irq_logging;
@@ -120,11 +134,12 @@ module rb_tb;
   int                      check_values_compared;
   int                      crc_switches;
 
-  // timed actions: lane 0 line and the operation's words
+  // timed actions: lane 0 line, the operation's words and the options of a restart
   typedef struct {
     longint line;
     string  words[$];
     int     file_line;
+    int     restart[4];
   } action_t;
   action_t                 actions[$];
 
@@ -317,19 +332,13 @@ module rb_tb;
             ring_base = 40'(wide);
           end
           "incomplete_counters": begin
-            string item;
-            item = "";
-            parsed = words[1].len() > 0;
-            for (int i = 0; i <= words[1].len(); i++) begin
-              if (i == words[1].len() || words[1].getc(i) == ",") begin
-                longint k;
-                parsed &= parse_dec(item, k) && k >= 0 && k <= 9;
-                if (parsed) incomplete_counters.push_back(int'(k));
-                item = "";
-              end else begin
-                item = {item, string'(words[1].getc(i))};
-              end
-            end
+            parsed = parse_list(words[1], incomplete_counters);
+            foreach (incomplete_counters[k]) parsed &= incomplete_counters[k] <= 9;
+          end
+          "axi_error": begin
+            parsed = parse_list(words[1], axi_errors);
+            foreach (axi_errors[k]) parsed &= k == 0 || axi_errors[k] > axi_errors[k-1];
+            if (parsed) axi_error = axi_errors[0];
           end
           "latency_us", "min_found": begin
             parsed = parse_real(words[1]) && words[1].atoreal() > 0.0;
@@ -361,7 +370,6 @@ module rb_tb;
               end
               "b_latency": b_latency = int'(value);
               "b_jitter": b_jitter = int'(value);
-              "axi_error": axi_error = int'(value);
               "poll_clocks": begin
                 parsed &= value >= 1;
                 poll_clocks = int'(value);
@@ -405,6 +413,25 @@ module rb_tb;
       ok = 0;
     end
   endtask
+
+  // Parse numbers of zero or more, separated by commas.
+  function automatic bit parse_list(input string word, ref int items[$]);
+    string item;
+    bit parsed;
+    item = "";
+    parsed = word.len() > 0;
+    for (int i = 0; i <= word.len(); i++) begin
+      if (i == word.len() || word.getc(i) == ",") begin
+        longint k;
+        parsed &= parse_dec(item, k) && k >= 0 && k < 64'h8000_0000;
+        if (parsed) items.push_back(int'(k));
+        item = "";
+      end else begin
+        item = {item, string'(word.getc(i))};
+      end
+    end
+    return parsed;
+  endfunction
 
   // Accept a plain decimal number with an optional fraction.
   function automatic bit parse_real(input string word);
@@ -482,7 +509,12 @@ module rb_tb;
         tb_fail($sformatf("slot %0d is published but no write to it completed", ring_cons));
       end else begin
         check_value_of(u_mem.records[address]);
+        u_chk.last_match = -1;
         u_chk.check_record(u_mem.records[address], ring_cons, u_mem.response_clock[address]);
+        if (u_chk.last_match >= 0) begin
+          latest_match = u_chk.last_match;
+          match_aw[latest_match] = u_mem.aw_clock[address];
+        end
       end
       slots.push_back(ring_cons);
       ring_cons = (ring_cons + 1) % ring_size;
@@ -568,7 +600,8 @@ module rb_tb;
         for (int k = 1; k < words.size(); k++) action.words.push_back(words[k]);
         case (words[1])
           "W", "P", "R", "D", "WX", "RX": parsed = 1;
-          "S", "I", "K": parsed = words.size() == 2;
+          "I", "K": parsed = words.size() == 2;
+          "S": parsed = restart_options(action.words, action.restart);
           "M": begin
             bit [255:0] causes;
             parsed = words.size() == 3 && parse_hex(words[2], causes) > 0 && causes < 256'd128;
@@ -591,6 +624,27 @@ module rb_tb;
     $display("tb: %0d actions from %s", actions.size(), path);
   endtask
 
+  // Read the options of a restart action: S, S <first> <filler> or S <first> <filler> <probe>
+  // <offset>, with first one of RING_PROD, RING_CONS, RING_FAIL and STATUS in hex and the rest
+  // in decimal. Options not given are -1.
+  function automatic bit restart_options(input string words[$], output int options[4]);
+    bit [255:0] address;
+    longint value;
+    bit parsed;
+    options = '{-1, -1, -1, -1};
+    if (words.size() == 1) return 1;
+    if (words.size() != 3 && words.size() != 5) return 0;
+    parsed = parse_hex(words[1], address) > 0 && address < 256'h10000;
+    parsed &= address[15:0] == RB_REG_RING_PROD || address[15:0] == RB_REG_RING_CONS
+        || address[15:0] == RB_REG_RING_FAIL || address[15:0] == RB_REG_STATUS;
+    options[0] = int'(address[15:0]);
+    for (int k = 1; k + 1 < words.size() && parsed; k++) begin
+      parsed &= parse_dec(words[k+1], value) && value >= 0 && value < (k == 3 ? 1000 : 64);
+      options[k] = int'(value);
+    end
+    return parsed;
+  endfunction
+
   // Run the actions of one lane 0 line in order. Groups of different lines run concurrently,
   // so that a long poll does not delay a later group.
   task automatic run_group(input int first, input int last);
@@ -606,7 +660,9 @@ module rb_tb;
           drain_ring();
           u_chk.end_enable(int'(value));
         end
-        "S": restart_ring();
+        "S":
+        restart_ring(actions[n].restart[0], actions[n].restart[1], actions[n].restart[2],
+                     actions[n].restart[3]);
         "I": irq_records();
         "K": switch_crc();
         "M": begin
@@ -658,32 +714,80 @@ module rb_tb;
   endtask
 
   // Stop the ring by its enable bit, or after the injected error, and start it again as
-  // software must: disable, wait for idle, reprogram, enable.
-  task automatic restart_ring();
+  // software must: disable, wait for idle, reprogram, enable. With first set, the register it
+  // names must not read its cleared value before the restart, and it is read in the clock
+  // right after the enable write completes. With filler set, the restart waits until a write
+  // of that channel has completed in the ring. With probe set, the enable write is placed to
+  // complete offset clocks before the probe channel's next record is expected on AW, at the
+  // latency of the last matched record.
+  task automatic restart_ring(input int first, input int filler, input int probe,
+                              input int offset);
     bit [31:0] value;
+    bit [31:0] mask;
+    bit error_due;
+    longint limit;
+    longint start;
+    longint predicted;
+    time enable_end;
+    mask = first == int'(RB_REG_STATUS) ? 32'h4 : 32'hFFFF_FFFF;
+
+    // Wait for the filler's write, then take the APB port from the software loop.
+    if (filler >= 0) begin
+      limit = cycle + 400000;
+      while (!u_mem.channel_done.exists(filler) && cycle < limit) @(posedge clk);
+      if (!u_mem.channel_done.exists(filler)) begin
+        tb_fail($sformatf("restart: no write of channel %0d completed in the ring", filler));
+      end
+    end
     while (draining) @(posedge clk);
     draining = 1;
-    if (axi_error >= 0 && !error_checked) begin
+
+    // Wait for the error stop and check it.
+    error_due = filler >= 0 ? u_mem.error_response_at >= 0 : errors_checked < axi_errors.size();
+    if (error_due) begin
       $display("tb: restart waits for the error stop");
       u_apb.poll(RB_REG_STATUS, 32'h4, 32'h4);
       u_apb.poll(RB_REG_STATUS, 32'h2, 32'h2);
       drain_ring_locked();
       check_error_stop();
-      error_checked = 1;
+      errors_checked++;
     end
+
+    // Disable and wait for idle.
     u_apb.write(RB_REG_RING_CTRL, 32'h0);
     u_apb.poll(RB_REG_STATUS, 32'h2, 32'h2);
     drain_ring_locked();
     u_apb.check(RB_REG_RING_RSVD, 32'hFFFF, 32'h0);
     $display("tb: ring idle at clock %0d, %0d writes issued, %0d completed", cycle,
              u_mem.writes_issued, u_mem.writes_done);
+    if (first >= 0) begin
+      u_apb.read(16'(first), value);
+      if ((value & mask) == 0) begin
+        tb_fail($sformatf("register 0x%04h reads 0x%08h before the restart", first, value));
+      end
+    end
+
+    // Reprogram.
     u_chk.ring_restart(u_mem.writes_issued);
     u_mem.restart();
     ring_cons = 0;
     u_apb.write(RB_REG_RING_BASE_LO, 32'(ring_base) & 32'hFFFF_FFC0);
     u_apb.write(RB_REG_RING_BASE_HI, {24'h0, ring_base[39:32]});
+
+    // Time the last write from its first clock, so that the enable write can be placed.
+    if (probe >= 0) @(posedge clk);
+    start = now_edge();
     u_apb.write(RB_REG_RING_SIZE, $unsigned(ring_size));
-    u_apb.write(RB_REG_RING_CTRL, 32'h1);
+    if (probe >= 0) place_enable(probe, offset, edge_of(u_apb.last_end) - start, predicted);
+
+    // Enable, with the first read right after the write.
+    if (first >= 0) begin
+      u_apb.write_then_check(RB_REG_RING_CTRL, 32'h1, 16'(first), mask, 32'h0, enable_end);
+    end else begin
+      u_apb.write(RB_REG_RING_CTRL, 32'h1);
+      enable_end = u_apb.last_end;
+    end
+    if (probe >= 0) add_probe(probe, edge_of(enable_end), predicted);
     u_apb.check(RB_REG_RING_PROD, 32'hFFFF_FFFF, 32'h0);
     u_apb.check(RB_REG_RING_CONS, 32'hFFFF_FFFF, 32'h0);
     u_apb.check(RB_REG_RING_FAIL, 32'hFFFF_FFFF, 32'h0);
@@ -692,6 +796,92 @@ module rb_tb;
     $display("tb: ring restarted at clock %0d", cycle);
     draining = 0;
   endtask
+
+  // Wait until the enable write can start so that it completes offset clocks before the probe
+  // channel's next record is expected on AW. The record is expected at the latency, from its
+  // last lane line to its address handshake, of the last record matched.
+  task automatic place_enable(input int probe, input int offset, input longint write_clocks,
+                              output longint predicted);
+    longint line;
+    longint latency;
+    longint limit;
+    predicted = -1;
+    if (latest_match < 0 || u_chk.pending[probe].size() == 0) begin
+      tb_fail($sformatf("restart: no record to place the enable against channel %0d", probe));
+      return;
+    end
+    latency = match_aw[latest_match] - line_accept(u_chk.expected_all[latest_match].channel / 32,
+                                                   u_chk.expected_all[latest_match].last_line);
+    line = u_chk.pending[probe][0].last_line;
+    limit = cycle + 400000;
+    while (line_accept(probe / 32, line) < 0 && cycle < limit) @(posedge clk);
+    predicted = line_accept(probe / 32, line) + latency;
+    if (now_edge() >= predicted - longint'(offset) - write_clocks) begin
+      tb_fail($sformatf("restart: the enable write cannot complete %0d clocks before clock %0d",
+                        offset, predicted));
+    end
+    while (now_edge() < predicted - longint'(offset) - write_clocks) @(posedge clk);
+  endtask
+
+  // Keep a placed restart for the report: the probe's expected record and the clocks.
+  function automatic void add_probe(input int probe, input longint enable_edge,
+                                    input longint predicted);
+    probe_t entry;
+    entry.channel = probe;
+    entry.expected = -1;
+    entry.enable_edge = enable_edge;
+    entry.predicted = predicted;
+    if (u_chk.pending[probe].size() == 0) return;
+    foreach (u_chk.expected_all[n]) begin
+      if (u_chk.expected_all[n].file_line == u_chk.pending[probe][0].file_line) entry.expected = n;
+    end
+    entry.optional = u_chk.pending[probe][0].presence != PresenceRequired;
+    $display("tb: ring enabled at edge %0d, channel %0d record expected on AW at edge %0d",
+             entry.enable_edge, probe, predicted);
+    probes.push_back(entry);
+  endfunction
+
+  // Print where each placed restart met its probe record. The placement holds only if every
+  // written probe reached AW exactly at its expected clock. The probes must then split at one
+  // offset: a record expected fewer clocks after the enable write is dropped, and one expected
+  // that many clocks or more after it is written. Where probes may be missing, they must
+  // straddle that offset, with one dropped and one written at the next offset.
+  function automatic void report_probes();
+    longint written_from;
+    longint dropped_to;
+    bit optional;
+    optional = 0;
+    written_from = 64'h7FFF_FFFF_FFFF_FFFF;
+    dropped_to = -64'h7FFF_FFFF_FFFF_FFFF;
+    foreach (probes[k]) begin
+      longint placed;
+      int n;
+      n = probes[k].expected;
+      placed = probes[k].predicted - probes[k].enable_edge;
+      optional |= probes[k].optional;
+      if (n >= 0 && u_chk.found[n] && match_aw.exists(n)) begin
+        if (placed < written_from) written_from = placed;
+        $display("tb: probe channel %0d due %0d clocks after the enable write: written, AW at %0d",
+                 probes[k].channel, placed, match_aw[n] - probes[k].enable_edge);
+        if (match_aw[n] != probes[k].predicted) begin
+          tb_fail($sformatf("channel %0d record on AW at clock %0d, expected at %0d",
+                            probes[k].channel, match_aw[n], probes[k].predicted));
+        end
+      end else begin
+        if (placed > dropped_to) dropped_to = placed;
+        $display("tb: probe channel %0d due %0d clocks after the enable write: not written",
+                 probes[k].channel, placed);
+      end
+    end
+    if (dropped_to >= written_from) begin
+      tb_fail($sformatf("probes dropped up to %0d clocks after the enable write, written from %0d",
+                        dropped_to, written_from));
+    end else if (optional && dropped_to + 1 != written_from) begin
+      tb_fail("no probe was dropped at one offset and written at the next");
+    end else if (dropped_to + 1 == written_from) begin
+      $display("tb: probe records written from %0d clocks after the enable write", written_from);
+    end
+  endfunction
 
   // Compare the statistics counters named by incomplete_counters with the bursts that did not
   // deliver every record, channel by channel.
@@ -755,15 +945,16 @@ module rb_tb;
     bit [31:0] status;
     bit [31:0] prod;
     bit [31:0] fail_word;
-    bit [31:0] axi_errors;
+    bit [31:0] error_count;
     if (u_mem.error_response_at < 0) begin
-      tb_fail($sformatf("write %0d, chosen for an error response, was never answered", axi_error));
+      tb_fail($sformatf("write %0d, chosen for an error response, was never answered",
+                        axi_errors[errors_checked]));
       return;
     end
     u_apb.read(RB_REG_STATUS, status);
     u_apb.read(RB_REG_RING_PROD, prod);
     u_apb.read(RB_REG_RING_FAIL, fail_word);
-    u_apb.read(RB_REG_AXI_ERR, axi_errors);
+    u_apb.read(RB_REG_AXI_ERR, error_count);
     if (!status[2] || !status[1])
       tb_fail($sformatf("STATUS 0x%08h after an error response", status));
     if (prod != $unsigned(u_mem.failed_slot)) begin
@@ -778,7 +969,10 @@ module rb_tb;
               u_mem.later_okay
               ));
     end
-    if (axi_errors != 1) tb_fail($sformatf("AXI_ERR %0d after one error response", axi_errors));
+    if (error_count != $unsigned(errors_checked + 1)) begin
+      tb_fail($sformatf("AXI_ERR %0d, %0d error responses so far", error_count,
+                        errors_checked + 1));
+    end
   endtask
 
   // Check the CRC routine against values from zlib and from a GF(2) division.
@@ -1327,7 +1521,8 @@ module rb_tb;
     dump_channel = -1;
     draining = 0;
     hold_until = 0;
-    error_checked = 0;
+    errors_checked = 0;
+    latest_match = -1;
     has_restart = 0;
     groups_running = 0;
     min_full_clocks = 0;
@@ -1365,7 +1560,7 @@ module rb_tb;
     void'($value$plusargs("watchdog=%d", watchdog_clocks));
     void'($value$plusargs("b_latency=%d", b_latency));
     void'($value$plusargs("b_jitter=%d", b_jitter));
-    void'($value$plusargs("axi_error=%d", axi_error));
+    if ($value$plusargs("axi_error=%d", axi_error)) axi_errors = '{axi_error};
     u_lane0.load({case_dir, "/lane0.txt"}, ok);
     all_ok &= ok;
     u_lane1.load({case_dir, "/lane1.txt"}, ok);
@@ -1407,7 +1602,7 @@ module rb_tb;
     u_mem.w_backpressure = backpressure;
     u_mem.b_latency = b_latency;
     u_mem.b_jitter = b_jitter;
-    u_mem.error_write = axi_error;
+    u_mem.error_writes = axi_errors;
     u_mem.ring_base = ring_base;
     u_mem.ring_size = ring_size;
     u_mem.ready_after_reset = reset_busy;
@@ -1512,7 +1707,8 @@ module rb_tb;
       u_apb.run_file(path, ok);
       if (!ok) tb_fail("final.txt failed");
     end
-    if (axi_error >= 0 && !error_checked) check_error_stop();
+    if (errors_checked < axi_errors.size()) check_error_stop();
+    if (probes.size() > 0) report_probes();
     if (incomplete_counters.size() > 0 || min_incomplete > 0) check_incomplete();
     if (min_full_clocks > 0) begin
       $display("tb: ring without room for a %0d-record burst for %0d clocks (%.1f us)",
