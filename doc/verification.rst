@@ -872,6 +872,17 @@ target, and must be listed by name under Known issues below.
    * - ``ring_stop_restart``
      - ring stopped by its enable bit with six channels writing, idle, reprogrammed and enabled
      - as ``axi_error_restart`` without the error
+   * - ``ring_restart_readback``
+     - channel 7's one-message rate-3/4 burst published and read in an 8-slot ring at
+       0x40000000, then eight more restarts, two after an SLVERR on a ring's second write, with
+       one-message bursts on channels 8 to 24 filling the rings. Each enable write is followed in
+       the next clock by a read of ``RING_PROD``, ``RING_CONS``, ``RING_FAIL`` or ``STATUS``. The
+       last seven enable writes complete 0 to 8 clocks before the next record is expected on AW,
+       the first of them after an error stop
+     - the register read at once holds its cleared value, having held another before the
+       restart; the first record after each restart in slot 0, and the probes dropped below one
+       offset, written from it, and met on both sides of it; the error stops as in
+       ``axi_error_restart``, ``DROPPED`` per burst
    * - ``ring_stop_noisy``, ``reconfig_noisy``, ``irq_coalesce_noisy``
      - ``ring_stop_restart``, ``reconfig`` and ``irq_coalesce`` at Es/N0 13 dB, so that the record
        checker leaves out the SNR field
