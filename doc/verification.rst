@@ -884,7 +884,7 @@ target, and must be listed by name under Known issues below.
        one-message bursts on channels 8 to 24 filling the rings. Each enable write is followed in
        the next clock by a read of ``RING_PROD``, ``RING_CONS``, ``RING_FAIL`` or ``STATUS``. The
        last seven enable writes complete 0 to 8 clocks before the next record is expected on AW,
-       the first of them after an error stop
+       the first of them after an error stop, at the offset from which records are written
      - the register read at once holds its cleared value, having held another before the
        restart; the first record after each restart in slot 0, and the probes dropped below one
        offset, written from it, and met on both sides of it; the error stops as in
@@ -1707,6 +1707,13 @@ be named here.
   outside ``perf-snr``, the frequency below Es/N0 10 dB, the bit errors of a noisy channel and the
   alarm where noise or a cut burst can change the CRC count. The specification gives no
   per-record bound of the SNR field that the ports can show (Checks on every record).
+- The ports show a record only on AW, and the specification gives no delay from the ring stage
+  to AW, so ``ring_restart_readback`` cannot show in which clock after the enable write the
+  restarted ring first admits a record. It requires its probes to split at one offset after a
+  stop and after an error stop alike, and prints the offset (a first record written from 3 clocks
+  after the enable write completes to its address handshake). Its probe after the error stop is
+  placed at that offset, so a change of the delay from the ring stage to AW can leave the probe
+  below the offset, and the case would then no longer test the error stop's restart there.
 - The lane comparator takes a channel's enable and epoch when an item reaches a unit, not at the
   unit's liveness tests, so a disable is compared bit for bit only where the two agree (Lane
   testbench).
