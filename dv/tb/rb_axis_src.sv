@@ -100,9 +100,10 @@ module rb_axis_src
     $display("lane %0d: %0d lines from %s", LANE, line_valid.size(), path);
   endtask
 
-  // Forget the spacing history, for a new pass after reset.
+  // Forget the spacing history and the accept clocks, for a new pass after reset.
   function automatic void restart_spacing();
     foreach (last_accept[c]) last_accept[c] = -1;
+    foreach (accept_clock[n]) accept_clock[n] = -1;
   endfunction
 
   // Check that tready was low only where the spacing rule requires it. Samples of the other
