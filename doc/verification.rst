@@ -262,6 +262,32 @@ Enables
    record of the old enable that appears later does not match the new enable's records and is an
    error.
 
+Cuts timed at the ports
+   The action ``C`` disables a channel so that its ``CH_CTRL`` write completes a set number of
+   clocks before the clock in which one of its records would be presented, and can enable the
+   channel again by a second write. The model does not predict clocks, so a case with cuts runs
+   twice with ``calibrate 1``. The first pass plays the case without its cuts and keeps, for
+   every record, the clock in which its write address or its first data beat was first valid,
+   counted from the start of the lanes. The block and the memory are then reset, and the second
+   pass runs the case with the cuts. Each cut is timed from the latest record, of a channel
+   without a cut, that the calibration pass presented at least 64 clocks before the planned
+   write, by the spacing that pass measured between the two records. Where no record came that
+   early, the cut is timed from the start of the lanes. The cut takes the APB port from the
+   software loop 40 clocks ahead and starts its write two clocks before the planned completion.
+   A write that completes in another clock is an error, and so is an enable write that completes
+   at another distance from the disable. The second write follows the first without an idle
+   clock when it must complete two clocks after it.
+
+   The testbench prints, for every record of a cut channel, the clock in which it was presented
+   and its distance from the disable. After the enable, a record that carries one of the old
+   enable's expected messages and is presented after the clock in which the enable write
+   completed is an error, whatever its other fields. A cut burst is a prefix burst, and the case
+   names ``ABORTED`` in ``incomplete_counters``, so that the counter must be 1 exactly where the
+   burst lost a record. A case with cuts requires that no write is pending at the memory when its
+   final checks start. Its ``final.txt`` then disables every channel of the case, polls
+   ``DRAINED_LO`` and ``DRAINED_HI`` until every bit is set, and reads the counters and
+   ``RING_RSVD``, which must be 0.
+
 Error response and reset in traffic
 -----------------------------------
 
@@ -439,6 +465,11 @@ must parse, or the run fails.
         - check ``IRQ_STATUS`` against the causes in hex and ``irq`` against every enable mask
       * - ``K``
         - drain the ring, then check later records with the CRC registers written so far
+      * - ``C <channel> <burst> <index> <before> [<after>]``
+        - clear the channel's ``CH_CTRL`` so that the write completes ``before`` clocks (decimal,
+          negative for after) ahead of the clock in which the record of that burst sequence
+          number and index would be presented, and with ``after`` (2 to 15) set it again by a
+          write that completes that many clocks after the disable (see Cuts timed at the ports)
 
 ``check_values.txt``
    Optional. One line per expected record: ``<channel> <enable> <burst_seq> <index> <V>``, V in
@@ -535,6 +566,10 @@ must parse, or the run fails.
         - no
       * - ``reset_busy``
         - 1: the reset of ``reset_line`` falls in a clock where every port is busy
+        - no
+      * - ``calibrate``
+        - 1: run the case once without its ``C`` actions to time them, reset, and run it again
+          with them; not with ``reset_line``
         - no
 
 Lane testbench

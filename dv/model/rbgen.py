@@ -38,6 +38,8 @@ REG_IRQ_ENABLE = 0x0084
 REG_IRQ_COAL = 0x0088
 REG_LANE_ERR = 0x0090
 REG_AXI_ERR = 0x0094
+REG_DRAINED_LO = 0x00A0
+REG_DRAINED_HI = 0x00A4
 REG_CH_BASE = 0x1000
 REG_ST_BASE = 0x2000
 ID_VALUE = 0x52420101
@@ -62,7 +64,7 @@ PRESENCE = {"required": 0, "all_or_none": 1, "prefix": 2}
 # parameters passed to params.txt as they are
 TB_PARAMS = ("gaps", "b_latency", "b_jitter", "axi_error", "reset_line", "min_found", "poll_clocks",
              "watchdog_clocks", "incomplete_counters", "min_incomplete", "early_samples",
-             "dump_channel", "min_full_clocks", "reset_busy")
+             "dump_channel", "min_full_clocks", "reset_busy", "calibrate")
 
 RECEIVER_REGS = {"DET_THR": 0x018, "DET_FLOOR": 0x038, "HDR_THR": 0x01C, "TIM_LOOP": 0x020, "CAR_LOOP": 0x024,
                  "AGC": 0x028, "LOCK_THR": 0x02C}
@@ -189,7 +191,8 @@ class Case:
         self.actions = []
         self.foreign = [0, 0]
         self.has_windows = bool(self.spec.get("optional_windows"))
-        timed = self.has_windows or self.spec.get("actions") or self.spec.get("foreign")
+        timed = self.has_windows or self.spec.get("actions") or self.spec.get("foreign") \
+            or self.spec.get("cuts")
         if timed or "reconfigure" in json.dumps(self.spec["channels"]):
             if self.spec["order"] != "round_robin":
                 raise SystemExit("case %s: timed events need the round_robin order" % self.name)
@@ -346,6 +349,51 @@ class Case:
         for a in self.spec.get("actions", []):
             self.actions.append((line_of(a["at_us"]), a["op"]))
 
+    def cut_channels(self):
+        """Channels that a sweep of cuts disables: the even ones of the case, or a list."""
+        cuts = self.spec.get("cuts")
+        if not cuts:
+            return []
+        present = sorted(set(b["channel"] for b in self.bursts))
+        if cuts["channels"] == "even":
+            return [c for c in present if c % 2 == 0]
+        return [int(c) for c in cuts["channels"]]
+
+    def cut_actions(self):
+        """Disable each swept channel at its own offset before one record of its last burst,
+        spread evenly over the range, and with enable_after set it again that many clocks
+        later, taking the listed values in turn. The testbench times each cut at the ports."""
+        cuts = self.spec.get("cuts")
+        channels = self.cut_channels()
+        if not channels:
+            return
+        handled = str(self.spec.get("tb", {}).get("incomplete_counters", "")).split(",")
+        if str(ST_ABORTED) not in handled:
+            raise SystemExit("case %s: a cut leaves ABORTED open, so incomplete_counters must "
+                             "name it" % self.name)
+        low, high = (int(v) for v in cuts["before"])
+        gaps = [int(v) for v in cuts.get("enable_after", [])]
+        for n, c in enumerate(channels):
+            own = [b for b in self.bursts if b["channel"] == c]
+            if not own or any(b["enable"] for b in own):
+                raise SystemExit("case %s: channel %d has no burst to cut, or is reconfigured"
+                                 % (self.name, c))
+            burst = own[int(cuts.get("burst", len(own) - 1))]
+            if burst is not own[-1]:
+                raise SystemExit("case %s: channel %d is cut in a burst that is not its last"
+                                 % (self.name, c))
+            index = {"first": 0, "last": burst["count"] - 1}.get(cuts["record"], cuts["record"])
+            if not 0 <= int(index) < burst["count"]:
+                raise SystemExit("case %s: burst of channel %d has no record %s"
+                                 % (self.name, c, cuts["record"]))
+            before = low + (high - low) * n / max(len(channels) - 1, 1)
+            burst["presence"] = PRESENCE["prefix"]
+            self.aborts[c] = [burst]
+            op = "C %d %d %d %d" % (c, burst["seq"], int(index), int(round(before)))
+            if gaps:
+                op += " %d" % gaps[n % len(gaps)]
+            self.actions.append((0, op))
+
     def add_foreign(self, lane_lines):
         """Put samples for the other lane's channels into empty slots."""
         for f in self.spec.get("foreign", []):
@@ -373,6 +421,15 @@ class Case:
             if comment:
                 ops.append("# " + comment)
             ops.append("R %04X %08X %08X" % (addr, mask, value & 0xFFFFFFFF))
+
+        # After cuts, disable every channel and wait until each has drained, so that RING_RSVD
+        # is read with nothing in flight.
+        if self.cut_channels():
+            ops.append("# drain")
+            for c in sorted(set(int(chan["channel"]) for chan in self.spec["channels"])):
+                ops.append("W %04X %08X" % (REG_CH_BASE + 16 * c, 0))
+            ops.append("P %04X FFFFFFFF FFFFFFFF" % REG_DRAINED_LO)
+            ops.append("P %04X FFFFFFFF FFFFFFFF" % REG_DRAINED_HI)
 
         handled = set(int(k) for k in
                       str(self.spec.get("tb", {}).get("incomplete_counters", "")).split(",") if k)
@@ -595,6 +652,7 @@ class Case:
             self.last_rate = float(chan["symbol_rate"]) * 1e6
             rates[int(chan["channel"])] = self.build_channel(chan)
         self.apply_windows()
+        self.cut_actions()
         self.timed_actions()
         self.crc_phase_actions()
         self.irq_actions()

@@ -37,8 +37,6 @@ module rb_apb_master
   // Run one transfer and wait for pready.
   task automatic transfer(input bit is_write, input bit [15:0] address, input bit [31:0] data,
                           output bit [31:0] read_data, output bit error);
-    int wait_clocks;
-
     // wait for reset and for a transfer already in progress
     while (busy || !rst_n) @(posedge clk);
     busy = 1;
@@ -46,6 +44,14 @@ module rb_apb_master
     // Leave one idle clock after the previous transfer. Verilator can commit two nonblocking
     // writes of one signal in one time step out of order when they come from different calls.
     if (last_end == $time) @(posedge clk);
+    phases(is_write, address, data, read_data, error);
+    release_bus();
+  endtask
+
+  // Drive the setup and access phases of one transfer, leaving psel high at the end.
+  task automatic phases(input bit is_write, input bit [15:0] address, input bit [31:0] data,
+                        output bit [31:0] read_data, output bit error);
+    int wait_clocks;
 
     // setup phase
     psel    <= 1'b1;
@@ -77,24 +83,60 @@ module rb_apb_master
       errors++;
       error = 1;
     end
+    transfers++;
+  endtask
+
+  // End the last transfer and free the bus.
+  task automatic release_bus();
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
     last_end = $time;
-    transfers++;
     busy = 0;
   endtask
 
-  // Write a register; pslverr counts as an error.
-  task automatic write(input bit [15:0] address, input bit [31:0] data);
+  // Write two registers with idle clocks between the transfers, none for a second setup phase
+  // in the clock after the first completes. Returns the time at which each completed.
+  task automatic write_pair(input bit [15:0] first_address, input bit [31:0] first_data,
+                            input bit [15:0] second_address, input bit [31:0] second_data,
+                            input int idle_clocks, output time first_end, output time second_end);
     bit [31:0] unused;
     bit error;
-    transfer(1'b1, address, data, unused, error);
+    while (busy || !rst_n) @(posedge clk);
+    busy = 1;
+    if (last_end == $time) @(posedge clk);
+    phases(1'b1, first_address, first_data, unused, error);
+    first_end = $time;
+    note_write(first_address, first_data, error);
+
+    // Drop psel for the idle clocks only, so that psel gets one write in this time step.
+    if (idle_clocks > 0) begin
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      repeat (idle_clocks) @(posedge clk);
+    end
+    phases(1'b1, second_address, second_data, unused, error);
+    second_end = $time;
+    note_write(second_address, second_data, error);
+    release_bus();
+  endtask
+
+  // Keep a completed write for the checkers; pslverr counts as an error.
+  function automatic void note_write(input bit [15:0] address, input bit [31:0] data,
+                                     input bit error);
     if (error) begin
       $display("ERROR: APB write 0x%04h = 0x%08h failed", address, data);
       errors++;
     end
     written[address] = data;
+  endfunction
+
+  // Write a register.
+  task automatic write(input bit [15:0] address, input bit [31:0] data);
+    bit [31:0] unused;
+    bit error;
+    transfer(1'b1, address, data, unused, error);
+    note_write(address, data, error);
   endtask
 
   // Read a register; pslverr counts as an error.

@@ -32,6 +32,7 @@ module rb_axi_mem
     bit [39:0] address;
     bit [3:0]  id;
     int        number;
+    longint    presented;
   } address_t;
 
   typedef struct {
@@ -80,6 +81,13 @@ module rb_axi_mem
   // slots holding a record that software has not read
   bit                  unread                  [int];
 
+  // Every assembled write with the first clock in which its address or its first beat was
+  // valid. The testbench takes the entries from the front.
+  presentation_t       presentations           [$];
+  longint              w_presented             [$];
+  longint              wvalid_since = -1;
+  int                  beat_in_write = 0;
+
   address_t            aw_queue                [$];
   beat_t               w_queue                 [$];
   response_t           b_queue                 [$];
@@ -122,6 +130,7 @@ module rb_axi_mem
   // Pair the oldest address with its four beats and queue the response.
   function automatic void assemble();
     response_t response;
+    presentation_t shown;
     int unsigned jitter;
     int beats;
     int last_at;
@@ -150,6 +159,12 @@ module rb_axi_mem
     random_state = next_random(random_state);
     jitter = random_state % $unsigned(b_jitter + 1);
     response.ready_at = cycle + longint'(b_latency) + longint'(jitter);
+    shown.number = response.number;
+    shown.presented = aw_queue[0].presented;
+    if (w_presented.size() > 0 && w_presented[0] < shown.presented) shown.presented = w_presented[0];
+    shown.data = response.data;
+    presentations.push_back(shown);
+    void'(w_presented.pop_front());
     void'(aw_queue.pop_front());
     for (int k = 0; k < beats; k++) void'(w_queue.pop_front());
     b_queue.push_back(response);
@@ -207,6 +222,11 @@ module rb_axi_mem
     return b_queue.size() > 1 && b_queue[1].ready_at <= cycle && !bvalid;
   endfunction
 
+  // Tell whether no write is pending.
+  function automatic bit idle();
+    return aw_queue.size() + w_queue.size() + b_queue.size() == 0 && !bvalid;
+  endfunction
+
   // Tell whether a slot holds a completed record.
   function automatic bit has_record(input bit [39:0] address);
     return records.exists(address);
@@ -219,6 +239,10 @@ module rb_axi_mem
       aw_queue.delete();
       w_queue.delete();
       b_queue.delete();
+      presentations.delete();
+      w_presented.delete();
+      wvalid_since = -1;
+      beat_in_write = 0;
       awready <= 1'b0;
       wready <= 1'b0;
       bvalid <= 1'b0;
@@ -260,6 +284,7 @@ module rb_axi_mem
         entry.address = awaddr;
         entry.id = awid;
         entry.number = writes_issued;
+        entry.presented = awvalid_since;
         aw_queue.push_back(entry);
         writes_issued++;
         awvalid_since = -1;
@@ -267,8 +292,12 @@ module rb_axi_mem
         if (first_aw_pending) first_aw_edge = cycle;
         first_aw_pending = 0;
       end
+      if (wvalid && wvalid_since < 0) wvalid_since = cycle;
       if (wvalid && wready) begin
         beat_t beat;
+        if (beat_in_write == 0) w_presented.push_back(wvalid_since);
+        beat_in_write = wlast ? 0 : beat_in_write + 1;
+        wvalid_since = -1;
         if (wstrb != '1) begin
           $display("ERROR: axi: beat with strobes 0x%04h", wstrb);
           errors++;

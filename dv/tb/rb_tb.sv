@@ -10,6 +10,13 @@ module rb_tb;
   localparam longint IrqTimer = 200;
   localparam longint ReleaseClocks = 2;
 
+  // A cut is timed from a record presented at least CutLead clocks before its write, and takes
+  // the bus from the software loop CutHold clocks before the write completes. A write started
+  // after an edge completes at the second edge after it.
+  localparam longint CutLead = 64;
+  localparam longint CutHold = 40;
+  localparam longint WriteClocks = 2;
+
   // A record is published in the clock after its write response handshake and sets RECORDS in
   // the clock after that, and irq is an OR of registers, so irq is first sampled high at the
   // second edge after the handshake. A W1C takes effect in the first clock after its access,
@@ -127,6 +134,21 @@ module rb_tb;
     int     file_line;
   } action_t;
   action_t                 actions[$];
+
+  // Record-timed cuts. Every write's first presentation in this pass and in the calibration
+  // pass, by record key (see record_key), counted from the start of the lanes in the
+  // calibration.
+  bit                      calibrate;
+  bit                      calibration_pass;
+  longint                  presented_at             [longint];
+  longint                  calibrated               [longint];
+  longint                  cut_targets              [$];
+  bit                      cut_channels             [int];
+  longint                  cut_target_of            [int];
+  longint                  cut_before               [int];
+  longint                  disable_done             [int];
+  longint                  enable_done              [int];
+  int                      cut_enable               [int];
 
   rb_top u_dut (
       .clk           (clk),
@@ -374,6 +396,10 @@ module rb_tb;
                 parsed &= value <= 1;
                 reset_busy = value[0];
               end
+              "calibrate": begin
+                parsed &= value <= 1;
+                calibrate = value[0];
+              end
               "dump_channel": begin
                 parsed &= value < 64;
                 dump_channel = int'(value);
@@ -402,6 +428,10 @@ module rb_tb;
     end
     if (ok && !exact && !have.exists("min_found")) begin
       tb_fail($sformatf("%s has exact 0 but no min_found", path));
+      ok = 0;
+    end
+    if (ok && calibrate && have.exists("reset_line")) begin
+      tb_fail($sformatf("%s asks for a calibration pass and a reset in traffic", path));
       ok = 0;
     end
   endtask
@@ -576,6 +606,20 @@ module rb_tb;
           "E", "H", "A":
           parsed = words.size() == 3 && parse_dec(words[2], value) && value >= 0
               && (words[1] != "E" || value < 64);
+          "C": begin
+            longint field[5];
+            parsed = words.size() == 6 || words.size() == 7;
+            for (int k = 2; k < words.size() && parsed; k++) begin
+              parsed &= parse_dec(words[k], field[k-2]);
+            end
+            parsed &= field[0] >= 0 && field[0] < 64 && field[1] >= 0 && field[2] >= 0
+                && field[2] < 8 && !cut_channels.exists(int'(field[0]));
+            parsed &= words.size() == 6 || (field[4] >= WriteClocks && field[4] < 16);
+            if (parsed) begin
+              cut_channels[int'(field[0])] = 1;
+              cut_targets.push_back(record_key(int'(field[0]), int'(field[1]), int'(field[2])));
+            end
+          end
           default: parsed = 0;
         endcase
         if (words[1] == "S") has_restart = 1;
@@ -607,6 +651,16 @@ module rb_tb;
           u_chk.end_enable(int'(value));
         end
         "S": restart_ring();
+        "C": begin
+          groups_running++;
+          fork
+            automatic int cut_action = n;
+            begin
+              cut(actions[cut_action].words);
+              groups_running--;
+            end
+          join_none
+        end
         "I": irq_records();
         "K": switch_crc();
         "M": begin
@@ -692,6 +746,185 @@ module rb_tb;
     $display("tb: ring restarted at clock %0d", cycle);
     draining = 0;
   endtask
+
+  // Key a record by channel, burst sequence number and index. The cut tasks run concurrently
+  // and keep no string of their own, because Verilator shares the string variables of an
+  // automatic task between its concurrent calls.
+  function automatic longint record_key(input int channel, input int burst, input int index);
+    return (longint'(channel) << 24) | (longint'(burst) << 3) | longint'(index);
+  endfunction
+
+  function automatic string record_name(input longint key);
+    return $sformatf("channel %0d burst %0d index %0d", key >> 24, (key >> 3) & 64'hFFFF,
+                     key & 64'h7);
+  endfunction
+
+  // Take every write that the memory has assembled. After a channel's enable has been set
+  // again, a record that carries a message of the old enable is an error, whatever its other
+  // fields.
+  always @(negedge clk) begin
+    while (u_mem.presentations.size() > 0) begin
+      presentation_t shown;
+      record_fields_t got;
+      longint key;
+      shown = u_mem.presentations.pop_front();
+      got = unpack_record(shown.data);
+      key = record_key(got.channel, got.burst_seq, got.index);
+      if (!presented_at.exists(key)) presented_at[key] = shown.presented;
+      if (calibration_pass || !cut_channels.exists(got.channel)) continue;
+      if (disable_done.exists(got.channel)) begin
+        $display("tb: %s presented at clock %0d, %0d clocks after its disable%s", record_name(key),
+                 shown.presented, shown.presented - disable_done[got.channel],
+                 key == cut_target_of[got.channel] ? $sformatf(
+                 ", due %0d after it", cut_before[got.channel]) : "");
+      end else begin
+        $display("tb: %s presented at clock %0d, before its disable", record_name(key),
+                 shown.presented);
+      end
+      if (enable_done.exists(got.channel) && shown.presented > enable_done[got.channel]
+          && old_message(got)) begin
+        tb_fail($sformatf(
+                "%s: record of the old enable (information word 0x%08h) presented at clock %0d, %0d clocks after the enable write completed",
+                record_name(key),
+                got.info,
+                shown.presented,
+                shown.presented - enable_done[got.channel]
+                ));
+      end
+    end
+  end
+
+  // Tell whether a record carries a message of its channel's enable at the cut.
+  function automatic bit old_message(input record_fields_t got);
+    foreach (u_chk.expected_all[n]) begin
+      if (u_chk.expected_all[n].channel == got.channel
+          && u_chk.expected_all[n].enable == cut_enable[got.channel]
+          && u_chk.expected_all[n].message == got.message) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Clear a channel's enable so that the write completes a given number of clocks before the
+  // clock in which one of its records would be presented, and with a sixth word set it again
+  // by a write that completes that many clocks after the first. The record's clock comes from
+  // the calibration pass, counted from the latest record of a channel without a cut that leaves
+  // CutLead clocks, or from the start of the lanes where none does.
+  task automatic cut(input string words[$]);
+    longint field[5];
+    longint target;
+    longint reference;
+    longint planned;
+    longint limit;
+    int channel;
+    bit [15:0] control;
+    field[4] = -1;
+    for (int k = 1; k < words.size(); k++) void'(parse_dec(words[k], field[k-1]));
+    if (calibration_pass) return;
+    channel = int'(field[0]);
+    control = 16'(int'(RB_REG_CH_BASE) + RB_REG_CH_STRIDE * channel);
+    target = record_key(channel, int'(field[1]), int'(field[2]));
+    cut_target_of[channel] = target;
+    cut_before[channel] = field[3];
+    if (!calibrated.exists(target)) begin
+      tb_fail($sformatf("%s was not presented in the calibration pass", record_name(target)));
+      return;
+    end
+
+    // Pick the record to time from.
+    reference = -1;
+    foreach (calibrated[key]) begin
+      if (cut_channels.exists(int'(key >> 24))) continue;
+      if (calibrated[key] > calibrated[target] - field[3] - CutLead) continue;
+      if (reference < 0 || calibrated[key] > calibrated[reference]) reference = key;
+    end
+    if (reference < 0) begin
+      planned = u_chk.lanes_start + calibrated[target] - field[3];
+    end else begin
+      limit = cycle + 400000;
+      while (!presented_at.exists(reference) && cycle < limit) @(posedge clk);
+      if (!presented_at.exists(reference)) begin
+        tb_fail($sformatf("%s, to time the cut of channel %0d from, was not presented",
+                          record_name(reference), channel));
+        return;
+      end
+      planned = presented_at[reference] + calibrated[target] - calibrated[reference] - field[3];
+    end
+
+    // Hold the software loop off the bus and start the write two edges before it completes.
+    while (now_edge() < planned - CutHold) @(posedge clk);
+    while (draining) @(posedge clk);
+    draining = 1;
+    while (u_apb.busy) @(posedge clk);
+    if (now_edge() > planned - WriteClocks) begin
+      tb_fail($sformatf("channel %0d: bus free only at clock %0d, too late for a cut at %0d",
+                        channel, now_edge(), planned));
+      draining = 0;
+      return;
+    end
+    while (now_edge() < planned - WriteClocks) @(posedge clk);
+    cut_enable[channel] = u_chk.channel_enable[channel];
+    if (field[4] < 0) begin
+      u_apb.write(control, 32'h0);
+      disable_done[channel] = edge_of(u_apb.last_end);
+    end else begin
+      time first_end;
+      time second_end;
+      u_apb.write_pair(control, 32'h0, control, 32'h1, int'(field[4] - WriteClocks), first_end,
+                       second_end);
+      disable_done[channel] = edge_of(first_end);
+      enable_done[channel] = edge_of(second_end);
+    end
+    draining = 0;
+    if (disable_done[channel] != planned) begin
+      tb_fail($sformatf("channel %0d: disable completed at clock %0d, planned for %0d", channel,
+                        disable_done[channel], planned));
+    end
+    if (enable_done.exists(channel) && enable_done[channel] - disable_done[channel] != field[4]) begin
+      tb_fail($sformatf("channel %0d: enable completed %0d clocks after the disable, planned %0d",
+                        channel, enable_done[channel] - disable_done[channel], field[4]));
+    end
+    $display("tb: channel %0d disabled at clock %0d, %0d clocks before %s is due, timed from %s%s",
+             channel, disable_done[channel], field[3], record_name(target),
+             reference < 0 ? "the start of the lanes" : record_name(reference),
+             enable_done.exists(channel) ? $sformatf(", enabled at clock %0d", enable_done[channel])
+             : "");
+  endtask
+
+  // End the calibration pass once every cut's record has been presented, and keep each
+  // record's clock from the start of the lanes.
+  task automatic end_calibration();
+    longint limit;
+    bit complete;
+    limit = cycle + longint'(tail_clocks);
+    do begin
+      @(posedge clk);
+      complete = 1;
+      foreach (cut_targets[k]) complete &= presented_at.exists(cut_targets[k]);
+    end while (!complete && cycle < limit);
+    foreach (presented_at[key]) calibrated[key] = presented_at[key] - u_chk.lanes_start;
+    $display("tb: calibration pass done at clock %0d, %0d records presented", cycle,
+             calibrated.size());
+  endtask
+
+  // Print each cut with the records of its burst that were presented.
+  function automatic void report_cuts();
+    foreach (cut_before[channel]) begin
+      int shown;
+      longint first;
+      shown = 0;
+      first = cut_target_of[channel] & ~64'h7;
+      for (int index = 0; index < 8; index++) begin
+        if (presented_at.exists(first | longint'(index))) shown++;
+      end
+      $display("tb: cut channel %0d, %0d clocks before %s%s: %0d records of the burst presented",
+               channel, cut_before[channel], record_name(cut_target_of[channel]),
+               enable_done.exists(channel) ? $sformatf(
+               ", enable %0d clocks after", enable_done[channel] - disable_done[channel]) : "",
+               shown);
+    end
+  endfunction
 
   // Compare the statistics counters named by incomplete_counters with the bursts that did not
   // deliver every record, channel by channel.
@@ -1334,6 +1567,8 @@ module rb_tb;
     full_clocks = 0;
     reset_busy = 0;
     reset_asserted = 0;
+    calibrate = 0;
+    calibration_pass = 0;
     irq_logging = 0;
     irq_rise_clocks = 0;
     irq_fall_clocks = 0;
@@ -1437,9 +1672,10 @@ module rb_tb;
         "tb: exact %0d, backpressure %0d%%, gaps %0d%%, latency limit %.1f us, watchdog %0d clocks, case seed %0d",
         exact, backpressure, gaps, latency_us, watchdog_clocks, case_seed);
 
-    for (int pass = 0; pass < (reset_line >= 0 ? 2 : 1); pass++) begin
+    for (int pass = 0; pass < (reset_line >= 0 || calibrate ? 2 : 1); pass++) begin
       bit reset_pass;
       reset_pass = (pass == 0 && reset_line >= 0);
+      calibration_pass = (pass == 0 && calibrate);
 
       // Restart every model for the pass that follows a reset in traffic.
       if (pass > 0) begin
@@ -1453,6 +1689,7 @@ module rb_tb;
         hold_until = 0;
         u_lane0.restart_spacing();
         u_lane1.restart_spacing();
+        presented_at.delete();
       end
 
       // Release reset between clock edges.
@@ -1486,6 +1723,15 @@ module rb_tb;
       $display("tb: lanes done at clock %0d (%0d and %0d lines)", cycle, u_lane0.lines_done,
                u_lane1.lines_done);
 
+      // Reset the block and the memory after the calibration pass, between clock edges.
+      if (calibration_pass) begin
+        end_calibration();
+        stop_ring_software();
+        @(negedge clk);
+        rst_n = 1'b0;
+        continue;
+      end
+
       // Reset the block and the memory in traffic, between clock edges.
       if (reset_pass && reset_busy) continue;
       if (reset_pass) begin
@@ -1503,6 +1749,13 @@ module rb_tb;
     end
 
     if (reset_busy) check_first_accesses();
+
+    // The final checks of a case with cuts read RING_RSVD, which must be 0 once nothing is in
+    // flight.
+    if (cut_channels.size() > 0) begin
+      report_cuts();
+      if (!u_mem.idle() || m_axi_awvalid || m_axi_wvalid) tb_fail("writes pending at the final checks");
+    end
 
     // Run the final register checks, where the case has them.
     path = {case_dir, "/final.txt"};

@@ -80,6 +80,14 @@ package rb_tb_pkg;
     int unsigned last_word;
   } record_fields_t;
 
+  // one write as the memory saw it: its number from 0 after reset, the first clock in which its
+  // address or its first beat was valid, and its data
+  typedef struct {
+    int number;
+    longint presented;
+    record_t data;
+  } presentation_t;
+
   // CRC settings as programmed over APB
   typedef struct {
     int degree;
