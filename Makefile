@@ -43,7 +43,8 @@ TOP_CASES ?= one_burst_r12 eight_msg_r12 offsets_10db phase_sweep punct_crc32 re
 	axi_error_restart ring_stop_restart reset_traffic axi_stall_overflow pm_wrap_r12 register_access \
 	crc_alarm back_to_back_busy back_to_back_stall crc_reprogram reset_busy_ports irq_coalesce \
 	noiseless_rates silence message_counts axi_error_noisy ring_stop_noisy reconfig_noisy \
-	irq_coalesce_noisy register_sweep register_unmapped stats_aligned stats_overlap
+	irq_coalesce_noisy register_sweep register_unmapped stats_aligned stats_overlap \
+	disable_last_record reenable_first_record
 SIM_CASES ?= one_burst_r12 register_unmapped
 
 # Lane cases, each compared boundary by boundary with the bit-true model, in Verilator and in the

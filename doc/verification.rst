@@ -864,6 +864,21 @@ target, and must be listed by name under Known issues below.
        undisturbed
      - old burst a prefix, nothing of it after the enable, new bursts decode from sequence number
        0, ``ABORTED`` once, the other channels exactly as without the reconfiguration
+   * - ``disable_last_record``
+     - a noiseless two-message rate-3/4 burst with a carrier offset of 0.002 cycles per symbol on
+       all 64 channels at once, so that the last records are written about 263 clocks apart, with
+       the memory always ready and answering in one clock. Each even channel is disabled so that
+       the write completes from 5 to 125 clocks before its last record would be presented, one
+       offset per channel about 4 clocks apart
+     - each cut burst a prefix, ``ABORTED`` 1 exactly where the burst lost a record,
+       ``DROPPED`` 0, ``RING_RSVD`` 0 once every channel has drained with no write pending, the
+       odd channels whole
+   * - ``reenable_first_record``
+     - as ``disable_last_record``, with each even channel disabled from 15 clocks after to 105
+       clocks before its first record would be presented and enabled again by a write that
+       completes two or three clocks after the disable, the two in turn
+     - as ``disable_last_record``, every cut burst incomplete, and no record that carries a
+       message of the old burst presented after the enable write completed
    * - ``axi_error_restart``
      - SLVERR on the eleventh write with six channels writing four-message bursts, then a ring
        restart by software while bursts are half written
