@@ -1001,11 +1001,11 @@ Streams between the front end and the back end
      - time, frequency, SNR, lock, header fields and burst sequence, at payload symbol 96
    * - message beats
      - ``rb_dec`` to ``rb_par``
-     - 32 beats a message of eight decoded bits, their hard decisions and received flags, with
-       valid and ready; a one-beat abort marker when a burst ends early
+     - 32 beats a message of eight decoded bits, their hard decisions and received flags and the
+       killed mark, with valid and ready; a one-beat abort marker when a burst ends early
    * - message item
      - ``rb_par`` to ``rb_rec``
-     - one wide item a message with every record field, with valid and ready
+     - one wide item a message with every record field and the killed mark, with valid and ready
 
 Each soft-buffer step is eight bits: the soft value of c0 in bits 3:0 and of c1 in bits 7:4, each
 from −7 to +7, positive for a 0 bit, with 0 as an erasure. Four steps make a buffer word.
@@ -1090,6 +1090,46 @@ overflow its left-justified 32-bit register back with carry-less products of the
 byte a clock for any degree from 8 to 32. It re-encodes the decoded bits to count channel bit
 errors, keeps two bursts of burst information per channel, and runs the alarm windows.
 
+The parity unit passes every message on, killed or not, and counts it in ``MESSAGES`` and its
+alarm window by the channel's enable in the clock its CRC check completes. A killed message can
+find no burst information, because the start of the new enable empties the channel's two slots,
+and its information fields then read 0. A live message always finds its information.
+
+**Liveness past the decoder.** ``rb_dec_out`` tests a message once, when it takes the chunk from
+the head of the items in flight (``killed_now``, the item's killed flag or the channel's enable in
+that clock). From the next clock on, the message carries a killed mark, which every clock with the
+channel's enable low sets, until the records unit takes the item. An epoch is not enough here,
+because a disable and an enable can complete within three clocks of each other while the message
+sits in one stage, and the enable is then high again at every later test.
+
+Each flop in the table below holds the disabled clocks up to the one before the present clock, and
+the present clock is added as the message moves to the next flop. The mark of a message under
+emission starts clear in the take clock, because the test saw the channel enabled then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - where the message is
+     - mark
+   * - ``rb_dec_out``, beats not yet issued
+     - ``msg_killed_q``
+   * - ``rb_dec_out``, hard-decision read
+     - ``rd_killed_q``
+   * - ``rb_dec_out``, two-beat output queue, also while ``dc_ready_i`` is low
+     - ``oq_killed_q``, presented on ``dc_killed_o``
+   * - ``rb_par``, input stage
+     - ``in_killed_q``
+   * - ``rb_par``, four item stages (CRC, re-encoding, information lookup)
+     - ``stage_killed_q``
+   * - ``rb_par``, two-item output queue
+     - ``slot_killed_q``, in slots kept beside ``rb_fifo`` with the same pointer rules
+   * - ``rb_par`` output
+     - ``pa_killed_o``, with the present clock, 0 on an abort item
+
+Only the last beat's mark reaches the item, but every beat carries the mark of its message.
+``pa_killed_o`` adds the present clock through the enable of ``pa_ch_o``, so it can rise while the
+item waits and never falls.
+
 ``rb_rec`` decides admission at the first record of a burst and keeps the reservations, builds
 each 64-byte record and writes it as one four-beat burst with up to four writes outstanding. The
 producer index moves in slot order over records whose response was OKAY. A stop or an error
@@ -1132,25 +1172,29 @@ RAM takes at least 63 increments in 64 clocks while events wait.
    * - 4: decoder
      - ``ABORTED``
      - one a clock, each channel at most once a burst, after a varying wait in the decoder
-     - 4-bit sum per channel
+     - 4-bit sum per channel, which also takes the records port's ``ABORTED``
    * - 5, 6, 7: parity
      - ``MESSAGES``, ``CRC_FAIL``, ``BIT_ERRORS``
      - one a message, at least 32 clocks apart
      - FIFO
    * - 8: records
-     - ``DROPPED`` (up to 7 an event)
-     - one a clock, up to 64 in a row at a ring stop
-     - 8-bit sum per channel
+     - ``DROPPED`` and ``ABORTED`` (up to 7 an event)
+     - one a clock, up to 128 in a row at a ring stop
+     - 8-bit sum per channel for ``DROPPED``, the decoder port's sums for ``ABORTED``
 
 A channel's symbols are at least 64 clocks apart, and its detector stays gated from a detection
 until the header's result 32 symbols later, so a lane port posts one counter of one channel at
 most once in 2,048 clocks. A 1-bit sum therefore never overflows if every waiting event is
 counted within 2,048 clocks. The decoder's abort markers of one channel can leave close together
 after a long wait, but the channel has at most two bursts in the decoder, so its 4-bit sum holds
-them. In any 2,048 clocks the lanes post at most 320 events (one for each channel and counter),
-the decoder port 64, the parity ports 192 and the records port 128, 704 in all. Because the RAM
-takes at least 63 of them in 64 clocks, the ports and the queue are empty again within about 720
-clocks of any event. The register checker asserts that they empty within 1,024 clocks
+them. The records port's ``ABORTED`` events are added into the same sums in the clock they arrive,
+beside the decoder's, so that counter needs no second sum. The records unit keeps a channel's
+``ABORTED`` in a 3-bit count until it posts it, and holds at most three last records of a channel
+(the ring stage and two queue entries), so a sum takes at most 2 from the decoder and 7 from the
+records port before it is picked. In any 2,048 clocks the lanes post at most 320 events (one for
+each channel and counter), the decoder port 64, the parity ports 192 and the records port 192 (two
+stops and one cut last record per channel), 768 in all. Because the RAM takes at least 63 of them
+in 64 clocks, the ports and the queue are empty again within about 780 clocks of any event. The register checker asserts that they empty within 1,024 clocks
 (``a_busy_bound``), and that no event meets a full FIFO or a sum that cannot take it
 (``a_port_room``). A waiting parity port is granted within nine grants, about ten clocks, which
 is shorter than the 32 clocks between its events, so its FIFO holds at most one.
@@ -1160,3 +1204,73 @@ into a two-entry FIFO in front of the arbiter and clears it in the same clock. A
 arrives in that clock starts a new sum. The port picks only while that FIFO is not full, so the
 pick (a 64-way and a 16-way priority encoder) and the clear never wait for a grant, and the port
 still delivers one event a clock.
+
+Disable in the records path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each message from the parity unit carries a killed mark (``pa_killed_i``), set when its channel's
+enable was low in at least one clock since the decoder's liveness test of the message, the present
+clock included. The ring stage discards a message that arrives marked or whose channel is disabled
+in any clock while it waits there. The record queue discards an entry whose channel is disabled in
+any clock while it waits, the clock of its launch included. A record lost for a disable is
+therefore never written, even when the channel is enabled again before the record moves.
+
+A record discarded for a disable at the ring stage returns all that its burst still holds of its
+reservation, and the burst takes no further record. An entry discarded from the queue returns its
+own slot. When the discarded record is its burst's last (message index equal to the count), the
+records unit counts ``ABORTED`` once for the channel, because the decoder sends no abort marker
+once a burst's last message has left it. A burst whose later messages are still in the decoder
+gets the decoder's abort marker instead, which returns the rest of the reservation and is counted
+by the decoder alone. The table gives the outcome for each case.
+
+.. list-table:: Bursts cut by a disable in the records path
+   :header-rows: 1
+
+   * - case
+     - records written
+     - reservation
+     - ``ABORTED`` from the records unit
+     - ``DROPPED``
+   * - one-message burst discarded at the ring stage
+     - none
+     - none taken
+     - 1
+     - 0
+   * - first message discarded, the rest discarded behind it
+     - none
+     - none taken
+     - 1, at the last message
+     - 0
+   * - first message discarded, the rest still in the decoder
+     - none
+     - none taken
+     - 0, the decoder's marker counts it
+     - 0
+   * - admitted burst, a later message discarded at the ring stage
+     - the records before it
+     - the rest returned there
+     - 1 if that message or a later one is the last
+     - 0
+   * - burst refused at admission, last message discarded
+     - none
+     - none taken
+     - 1
+     - 1, at the refusal
+   * - queue entry discarded
+     - the records before it
+     - its slot returned
+     - 1 if it is the last
+     - 0
+   * - stop or error response with a discarded last record in the queue
+     - the writes already issued
+     - cleared by the stop
+     - 1
+     - 0 or 1, as the stop finds the entry
+   * - abort marker after a discarded message
+     - the records before it
+     - nothing left to return
+     - 0
+     - 0
+
+A burst whose last record is discarded after a stop has counted it as dropped counts in both
+counters, which the specification allows for a disable shortly before a stop.

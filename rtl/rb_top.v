@@ -124,6 +124,7 @@ module rb_top (
   wire                            dc_first;
   wire                            dc_last;
   wire                            dc_abort;
+  wire                            dc_killed;
   wire [             RB_CH_W-1:0] dc_ch;
   wire [            RB_TAG_W-1:0] dc_tag;
   wire [        RB_MSG_IDX_W-1:0] dc_msg_idx;
@@ -137,6 +138,7 @@ module rb_top (
   wire                            pa_valid;
   wire                            pa_ready;
   wire                            pa_abort;
+  wire                            pa_killed;
   wire [             RB_CH_W-1:0] pa_ch;
   wire [            RB_TAG_W-1:0] pa_tag;
   wire [        RB_MSG_IDX_W-1:0] pa_msg_idx;
@@ -351,6 +353,7 @@ module rb_top (
       .dc_first_o     (dc_first),
       .dc_last_o      (dc_last),
       .dc_abort_o     (dc_abort),
+      .dc_killed_o    (dc_killed),
       .dc_ch_o        (dc_ch),
       .dc_tag_o       (dc_tag),
       .dc_msg_idx_o   (dc_msg_idx),
@@ -394,6 +397,7 @@ module rb_top (
       .dc_first_i     (dc_first),
       .dc_last_i      (dc_last),
       .dc_abort_i     (dc_abort),
+      .dc_killed_i    (dc_killed),
       .dc_ch_i        (dc_ch),
       .dc_tag_i       (dc_tag),
       .dc_msg_idx_i   (dc_msg_idx),
@@ -404,6 +408,7 @@ module rb_top (
       .pa_valid_o     (pa_valid),
       .pa_ready_i     (pa_ready),
       .pa_abort_o     (pa_abort),
+      .pa_killed_o    (pa_killed),
       .pa_ch_o        (pa_ch),
       .pa_tag_o       (pa_tag),
       .pa_msg_idx_o   (pa_msg_idx),
@@ -442,6 +447,7 @@ module rb_top (
       .pa_valid_i        (pa_valid),
       .pa_ready_o        (pa_ready),
       .pa_abort_i        (pa_abort),
+      .pa_killed_i       (pa_killed),
       .pa_ch_i           (pa_ch),
       .pa_tag_i          (pa_tag),
       .pa_msg_idx_i      (pa_msg_idx),
