@@ -1689,6 +1689,22 @@ checks, with its reason. A case of ``KNOWN_FAIL`` stays in the suite and runs in
 failing it. Each entry of ``KNOWN_FAIL``, ``COVER_KNOWN`` and ``MUTANT_KNOWN`` in the Makefile must
 be named here.
 
+- ``reenable_first_record`` fails. Where a channel is disabled and enabled again from 20 to 62
+  clocks before its first record would be presented (12 of the 32 sweep points), ``ABORTED``
+  reads 2 for the one burst, which the interface specification (Channel configuration) counts
+  once. No record of the old burst is written after the enable at any point.
+- A cut is timed from an earlier record of another channel by the spacing that the calibration
+  pass measured, and an earlier cut can change that spacing. A first record that was still
+  presented came up to 7 clocks earlier than planned after earlier cuts, so a point of
+  ``reenable_first_record`` can lie that much later against its record than its offset says.
+  Last records came exactly when planned in a run whose cuts all fell after them. The
+  testbench prints the distance of every presented record from its disable.
+- The two cases with cuts use seed 302. With seed 301 the same stimulus, without cuts, counts
+  ``DETECTED`` 2 and ``NO_HEADER`` 1 on channel 2 and sets the ``HEADER`` cause, with every
+  record exact, and so does channel 2 alone. The model's floating-point receiver also declares
+  a second burst there, whose UW window ends about 6 symbols after the sent burst's last symbol,
+  and its header fails. The counter checks of the model expect one detection per sent burst, so
+  they do not follow such a declaration.
 - At a symbol-clock offset of 100 ppm, a run of equal symbols gives the timing loop no error to
   track, so the sampling phase drifts by the offset times the run's length. The payload of the
   longest rate-1/2 burst (4,108 symbols) can drift about 0.41 symbol, and by an ideal
