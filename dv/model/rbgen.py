@@ -378,10 +378,7 @@ class Case:
             if not own or any(b["enable"] for b in own):
                 raise SystemExit("case %s: channel %d has no burst to cut, or is reconfigured"
                                  % (self.name, c))
-            burst = own[int(cuts.get("burst", len(own) - 1))]
-            if burst is not own[-1]:
-                raise SystemExit("case %s: channel %d is cut in a burst that is not its last"
-                                 % (self.name, c))
+            burst = own[-1]
             index = {"first": 0, "last": burst["count"] - 1}.get(cuts["record"], cuts["record"])
             if not 0 <= int(index) < burst["count"]:
                 raise SystemExit("case %s: burst of channel %d has no record %s"
