@@ -263,6 +263,32 @@ Enables
    record of the old enable that appears later does not match the new enable's records and is an
    error.
 
+Cuts timed at the ports
+   The action ``C`` disables a channel so that its ``CH_CTRL`` write completes a set number of
+   clocks before the clock in which one of its records would be presented, and can enable the
+   channel again by a second write. The model does not predict clocks, so a case with cuts runs
+   twice with ``calibrate 1``. The first pass plays the case without its cuts and keeps, for
+   every record, the clock in which its write address or its first data beat was first valid,
+   counted from the start of the lanes. The block and the memory are then reset, and the second
+   pass runs the case with the cuts. Each cut is timed from the latest record, of a channel
+   without a cut, that the calibration pass presented at least 64 clocks before the planned
+   write, by the spacing that pass measured between the two records. Where no record came that
+   early, the cut is timed from the start of the lanes. The cut takes the APB port from the
+   software loop 40 clocks ahead and starts its write two clocks before the planned completion.
+   A write that completes in another clock is an error, and so is an enable write that completes
+   at another distance from the disable. The second write follows the first without an idle
+   clock when it must complete two clocks after it.
+
+   The testbench prints, for every record of a cut channel, the clock in which it was presented
+   and its distance from the disable. After the enable, a record that carries one of the old
+   enable's expected messages and is presented after the clock in which the enable write
+   completed is an error, whatever its other fields. A cut burst is a prefix burst, and the case
+   names ``ABORTED`` in ``incomplete_counters``, so that the counter must be 1 exactly where the
+   burst lost a record. A case with cuts requires that no write is pending at the memory when its
+   final checks start. Its ``final.txt`` then disables every channel of the case, polls
+   ``DRAINED_LO`` and ``DRAINED_HI`` until every bit is set, and reads the counters and
+   ``RING_RSVD``, which must be 0.
+
 Error response and reset in traffic
 -----------------------------------
 
@@ -469,6 +495,11 @@ must parse, or the run fails.
         - check ``IRQ_STATUS`` against the causes in hex and ``irq`` against every enable mask
       * - ``K``
         - drain the ring, then check later records with the CRC registers written so far
+      * - ``C <channel> <burst> <index> <before> [<after>]``
+        - clear the channel's ``CH_CTRL`` so that the write completes ``before`` clocks (decimal,
+          negative for after) ahead of the clock in which the record of that burst sequence
+          number and index would be presented, and with ``after`` (2 to 15) set it again by a
+          write that completes that many clocks after the disable (see Cuts timed at the ports)
 
 ``check_values.txt``
    Optional. One line per expected record: ``<channel> <enable> <burst_seq> <index> <V>``, V in
@@ -566,6 +597,10 @@ must parse, or the run fails.
         - no
       * - ``reset_busy``
         - 1: the reset of ``reset_line`` falls in a clock where every port is busy
+        - no
+      * - ``calibrate``
+        - 1: run the case once without its ``C`` actions to time them, reset, and run it again
+          with them; not with ``reset_line``
         - no
 
 Lane testbench
@@ -866,6 +901,21 @@ target, and must be listed by name under Known issues below.
        undisturbed
      - old burst a prefix, nothing of it after the enable, new bursts decode from sequence number
        0, ``ABORTED`` once, the other channels exactly as without the reconfiguration
+   * - ``disable_last_record``
+     - a noiseless two-message rate-3/4 burst with a carrier offset of 0.002 cycles per symbol on
+       all 64 channels at once, so that the last records are written about 263 clocks apart, with
+       the memory always ready and answering in one clock. Each even channel is disabled so that
+       the write completes from 5 to 125 clocks before its last record would be presented, one
+       offset per channel about 4 clocks apart
+     - each cut burst a prefix, ``ABORTED`` 1 exactly where the burst lost a record,
+       ``DROPPED`` 0, ``RING_RSVD`` 0 once every channel has drained with no write pending, the
+       odd channels whole
+   * - ``reenable_first_record``
+     - as ``disable_last_record``, with each even channel disabled from 15 clocks after to 105
+       clocks before its first record would be presented and enabled again by a write that
+       completes two or three clocks after the disable, the two in turn
+     - as ``disable_last_record``, every cut burst incomplete, and no record that carries a
+       message of the old burst presented after the enable write completed
    * - ``axi_error_restart``
      - SLVERR on the eleventh write with six channels writing four-message bursts, then a ring
        restart by software while bursts are half written
@@ -1692,6 +1742,22 @@ checks, with its reason. A case of ``KNOWN_FAIL`` stays in the suite and runs in
 failing it. Each entry of ``KNOWN_FAIL``, ``COVER_KNOWN`` and ``MUTANT_KNOWN`` in the Makefile must
 be named here.
 
+- ``reenable_first_record`` fails. Where a channel is disabled and enabled again from 20 to 62
+  clocks before its first record would be presented (12 of the 32 sweep points), ``ABORTED``
+  reads 2 for the one burst, which the interface specification (Channel configuration) counts
+  once. No record of the old burst is written after the enable at any point.
+- A cut is timed from an earlier record of another channel by the spacing that the calibration
+  pass measured, and an earlier cut can change that spacing. A first record that was still
+  presented came up to 7 clocks earlier than planned after earlier cuts, so a point of
+  ``reenable_first_record`` can lie that much later against its record than its offset says.
+  Last records came exactly when planned in a run whose cuts all fell after them. The
+  testbench prints the distance of every presented record from its disable.
+- The two cases with cuts use seed 302. With seed 301 the same stimulus, without cuts, counts
+  ``DETECTED`` 2 and ``NO_HEADER`` 1 on channel 2 and sets the ``HEADER`` cause, with every
+  record exact, and so does channel 2 alone. The model's floating-point receiver also declares
+  a second burst there, whose UW window ends about 6 symbols after the sent burst's last symbol,
+  and its header fails. The counter checks of the model expect one detection per sent burst, so
+  they do not follow such a declaration.
 - At a symbol-clock offset of 100 ppm, a run of equal symbols gives the timing loop no error to
   track, so the sampling phase drifts by the offset times the run's length. The payload of the
   longest rate-1/2 burst (4,108 symbols) can drift about 0.41 symbol, and by an ideal

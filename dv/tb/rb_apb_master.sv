@@ -34,13 +34,9 @@ module rb_apb_master
     pwdata  = '0;
   end
 
-  // Run transfers back to back and wait for pready on each. Every setup phase after the first
-  // is driven in the clock right after the previous access completes.
-  task automatic transfer_chain(input bit is_write[$], input bit [15:0] address[$],
-                                input bit [31:0] data[$], output bit [31:0] read_data[$],
-                                output bit error[$], output time ends[$]);
-    int wait_clocks;
-
+  // Run one transfer and wait for pready.
+  task automatic transfer(input bit is_write, input bit [15:0] address, input bit [31:0] data,
+                          output bit [31:0] read_data, output bit error);
     // wait for reset and for a transfer already in progress
     while (busy || !rst_n) @(posedge clk);
     busy = 1;
@@ -48,51 +44,50 @@ module rb_apb_master
     // Leave one idle clock after the previous transfer. Verilator can commit two nonblocking
     // writes of one signal in one time step out of order when they come from different calls.
     if (last_end == $time) @(posedge clk);
+    phases(is_write, address, data, read_data, error);
+    release_bus();
+  endtask
 
-    read_data.delete();
-    error.delete();
-    ends.delete();
-    foreach (address[k]) begin
-      bit [31:0] value;
-      bit failed;
+  // Drive the setup and access phases of one transfer, leaving psel high at the end.
+  task automatic phases(input bit is_write, input bit [15:0] address, input bit [31:0] data,
+                        output bit [31:0] read_data, output bit error);
+    int wait_clocks;
 
-      // setup phase
-      psel    <= 1'b1;
-      penable <= 1'b0;
-      pwrite  <= is_write[k];
-      paddr   <= address[k];
-      pwdata  <= is_write[k] ? data[k] : 32'h0;
+    // setup phase
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= is_write;
+    paddr   <= address;
+    pwdata  <= is_write ? data : 32'h0;
+    @(posedge clk);
+
+    // access phase
+    penable <= 1'b1;
+    wait_clocks = 0;
+    do begin
       @(posedge clk);
+      wait_clocks++;
+    end while (!pready && wait_clocks < ready_limit && rst_n);
+    read_data = prdata;
+    error = pslverr;
 
-      // access phase
-      penable <= 1'b1;
-      wait_clocks = 0;
-      do begin
-        @(posedge clk);
-        wait_clocks++;
-      end while (!pready && wait_clocks < ready_limit && rst_n);
-      value  = prdata;
-      failed = pslverr;
-
-      // A reset abandons the transfer, so it is dropped without an error.
-      if (!rst_n) begin
-        $display("apb: %s 0x%04h abandoned by the reset", is_write[k] ? "write" : "read",
-                 address[k]);
-        abandoned++;
-        value  = '0;
-        failed = 0;
-      end else if (!pready) begin
-        $display("ERROR: APB %s 0x%04h: no pready within %0d clocks",
-                 is_write[k] ? "write" : "read", address[k], ready_limit);
-        errors++;
-        failed = 1;
-      end
-      read_data.push_back(value);
-      error.push_back(failed);
-      ends.push_back($time);
-      transfers++;
-      if (!rst_n) break;
+    // A reset abandons the transfer, so it is dropped without an error.
+    if (!rst_n) begin
+      $display("apb: %s 0x%04h abandoned by the reset", is_write ? "write" : "read", address);
+      abandoned++;
+      read_data = '0;
+      error = 0;
+    end else if (!pready) begin
+      $display("ERROR: APB %s 0x%04h: no pready within %0d clocks", is_write ? "write" : "read",
+               address, ready_limit);
+      errors++;
+      error = 1;
     end
+    transfers++;
+  endtask
+
+  // End the last transfer and free the bus.
+  task automatic release_bus();
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
@@ -100,27 +95,98 @@ module rb_apb_master
     busy = 0;
   endtask
 
-  // Run one transfer and wait for pready.
-  task automatic transfer(input bit is_write, input bit [15:0] address, input bit [31:0] data,
-                          output bit [31:0] read_data, output bit error);
-    bit [31:0] values[$];
-    bit failures[$];
-    time ends[$];
-    transfer_chain('{is_write}, '{address}, '{data}, values, failures, ends);
-    read_data = values[0];
-    error = failures[0];
+  // Run transfers back to back and wait for pready on each. Every setup phase after the first
+  // is driven in the clock right after the previous access completes.
+  task automatic transfer_chain(input bit is_write[$], input bit [15:0] address[$],
+                                input bit [31:0] data[$], output bit [31:0] read_data[$],
+                                output bit error[$], output time ends[$]);
+    while (busy || !rst_n) @(posedge clk);
+    busy = 1;
+    if (last_end == $time) @(posedge clk);
+    read_data.delete();
+    error.delete();
+    ends.delete();
+    foreach (address[k]) begin
+      bit [31:0] value;
+      bit failed;
+      phases(is_write[k], address[k], data[k], value, failed);
+      read_data.push_back(value);
+      error.push_back(failed);
+      ends.push_back($time);
+      if (!rst_n) break;
+    end
+    release_bus();
   endtask
 
-  // Write a register; pslverr counts as an error.
-  task automatic write(input bit [15:0] address, input bit [31:0] data);
+  // Write two registers with idle clocks between the transfers, none for a second setup phase
+  // in the clock after the first completes. Returns the time at which each completed.
+  task automatic write_pair(input bit [15:0] first_address, input bit [31:0] first_data,
+                            input bit [15:0] second_address, input bit [31:0] second_data,
+                            input int idle_clocks, output time first_end, output time second_end);
     bit [31:0] unused;
     bit error;
-    transfer(1'b1, address, data, unused, error);
+    while (busy || !rst_n) @(posedge clk);
+    busy = 1;
+    if (last_end == $time) @(posedge clk);
+    phases(1'b1, first_address, first_data, unused, error);
+    first_end = $time;
+    note_write(first_address, first_data, error);
+
+    // Drop psel for the idle clocks only, so that psel gets one write in this time step.
+    if (idle_clocks > 0) begin
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      repeat (idle_clocks) @(posedge clk);
+    end
+    phases(1'b1, second_address, second_data, unused, error);
+    second_end = $time;
+    note_write(second_address, second_data, error);
+    release_bus();
+  endtask
+
+  // Keep a completed write for the checkers; pslverr counts as an error.
+  function automatic void note_write(input bit [15:0] address, input bit [31:0] data,
+                                     input bit error);
     if (error) begin
       $display("ERROR: APB write 0x%04h = 0x%08h failed", address, data);
       errors++;
     end
     written[address] = data;
+  endfunction
+
+  // Write a register.
+  task automatic write(input bit [15:0] address, input bit [31:0] data);
+    bit [31:0] unused;
+    bit error;
+    transfer(1'b1, address, data, unused, error);
+    note_write(address, data, error);
+  endtask
+
+  // Write a register and read another in the clock right after the write completes, and
+  // compare the masked read value. pslverr on either counts as an error. Returns the time at
+  // which the write completed.
+  task automatic write_then_check(input bit [15:0] write_address, input bit [31:0] data,
+                                  input bit [15:0] read_address, input bit [31:0] mask,
+                                  input bit [31:0] value, output time write_end);
+    bit [31:0] values[$];
+    bit failures[$];
+    time ends[$];
+    transfer_chain('{1'b1, 1'b0}, '{write_address, read_address}, '{data, 32'h0}, values,
+                   failures, ends);
+    write_end = ends.size() > 0 ? ends[0] : last_end;
+    written[write_address] = data;
+    if (values.size() < 2) return;
+    if (failures[0] || failures[1]) begin
+      $display("ERROR: APB write 0x%04h = 0x%08h then read 0x%04h failed", write_address, data,
+               read_address);
+      errors++;
+    end
+    if ((values[1] & mask) != value) begin
+      $display("ERROR: APB read 0x%04h right after writing 0x%08h to 0x%04h gave 0x%08h, %s",
+               read_address, data, write_address, values[1],
+               $sformatf("masked 0x%08h, expected 0x%08h", values[1] & mask, value));
+      errors++;
+    end
   endtask
 
   // Read a register; pslverr counts as an error.
@@ -193,33 +259,6 @@ module rb_apb_master
     if ((data & mask) != value) begin
       $display("ERROR: APB read 0x%04h gave 0x%08h, masked 0x%08h, expected 0x%08h", address, data,
                data & mask, value);
-      errors++;
-    end
-  endtask
-
-  // Write a register and read another in the clock right after the write completes, and
-  // compare the masked read value. pslverr on either counts as an error. Returns the time at
-  // which the write completed.
-  task automatic write_then_check(input bit [15:0] write_address, input bit [31:0] data,
-                                  input bit [15:0] read_address, input bit [31:0] mask,
-                                  input bit [31:0] value, output time write_end);
-    bit [31:0] values[$];
-    bit failures[$];
-    time ends[$];
-    transfer_chain('{1'b1, 1'b0}, '{write_address, read_address}, '{data, 32'h0}, values,
-                   failures, ends);
-    write_end = ends.size() > 0 ? ends[0] : last_end;
-    written[write_address] = data;
-    if (values.size() < 2) return;
-    if (failures[0] || failures[1]) begin
-      $display("ERROR: APB write 0x%04h = 0x%08h then read 0x%04h failed", write_address, data,
-               read_address);
-      errors++;
-    end
-    if ((values[1] & mask) != value) begin
-      $display("ERROR: APB read 0x%04h right after writing 0x%08h to 0x%04h gave 0x%08h, %s",
-               read_address, data, write_address, values[1],
-               $sformatf("masked 0x%08h, expected 0x%08h", values[1] & mask, value));
       errors++;
     end
   endtask
