@@ -125,6 +125,7 @@ module rb_top (
   wire                            dc_last;
   wire                            dc_abort;
   wire                            dc_killed;
+  wire                            dc_final;
   wire [             RB_CH_W-1:0] dc_ch;
   wire [            RB_TAG_W-1:0] dc_tag;
   wire [        RB_MSG_IDX_W-1:0] dc_msg_idx;
@@ -354,6 +355,7 @@ module rb_top (
       .dc_last_o      (dc_last),
       .dc_abort_o     (dc_abort),
       .dc_killed_o    (dc_killed),
+      .dc_final_o     (dc_final),
       .dc_ch_o        (dc_ch),
       .dc_tag_o       (dc_tag),
       .dc_msg_idx_o   (dc_msg_idx),

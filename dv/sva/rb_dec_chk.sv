@@ -81,6 +81,7 @@ module rb_dec_chk #(
     input logic                  out_take,
     input logic                  out_live,
     input logic [           5:0] out_ch,
+    input logic                  out_final,
     // soft buffer ports
     input logic [           1:0] rd_req,
     input logic [           9:0] rd_ch,
@@ -95,6 +96,7 @@ module rb_dec_chk #(
     input logic                  dc_last,
     input logic                  dc_abort,
     input logic                  dc_killed,
+    input logic                  dc_final,
     input logic [           5:0] dc_ch,
     input logic [           3:0] dc_tag,
     input logic [          48:0] dc_payload,
@@ -497,6 +499,8 @@ module rb_dec_chk #(
   ) && $stable(
       dc_abort
   ) && $stable(
+      dc_final
+  ) && $stable(
       dc_ch
   ) && $stable(
       dc_tag
@@ -508,7 +512,7 @@ module rb_dec_chk #(
     dc_valid && !dc_abort |-> dc_first == (beat == 0) && dc_last == (beat == 31));
   a_marker_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dc_valid && dc_abort |-> dc_first && dc_last && beat == 0 && dc_payload == '0);
+    dc_valid && dc_abort |-> dc_first && dc_last && !dc_final && beat == 0 && dc_payload == '0);
   a_marker_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     dc_valid && dc_ready && dc_abort |=> st_valid && st_ch == $past(
@@ -526,6 +530,7 @@ module rb_dec_chk #(
   // one clock later.
   typedef struct {
     logic [5:0]  ch;
+    logic        final_chunk;
     logic [31:0] disabled_at;
   } message_t;
   message_t    emitted        [$];
@@ -533,11 +538,13 @@ module rb_dec_chk #(
   logic     emitted_known;
   logic     killed_expected;
   logic [5:0] ch_expected;
+  logic     final_expected;
 
   always_comb begin
     emitted_known   = emitted.size() != 0;
     killed_expected = emitted_known && disabled_clocks[emitted[0].ch] != emitted[0].disabled_at;
     ch_expected     = emitted_known ? emitted[0].ch : '0;
+    final_expected  = emitted_known && emitted[0].final_chunk;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -548,7 +555,7 @@ module rb_dec_chk #(
       for (int c = 0; c < NCH; c++) disabled_clocks[c] <= disabled_clocks[c] + 32'(!enable[c]);
       if (dc_valid && dc_ready && !dc_abort && dc_last && emitted_known) void'(emitted.pop_front());
       if (out_take && out_live)
-        emitted.push_back('{ch: out_ch, disabled_at: disabled_clocks[out_ch]});
+        emitted.push_back('{ch: out_ch, final_chunk: out_final, disabled_at: disabled_clocks[out_ch]});
     end
   end
 
@@ -559,6 +566,11 @@ module rb_dec_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     dc_valid && !dc_abort |-> dc_killed == killed_expected && dc_ch == ch_expected)
   else $error("beat of channel %0d: killed mark %0b, expected %0b", dc_ch, dc_killed, killed_expected);
+
+  // every beat of a message carries the final flag of the chunk it came from
+  a_beat_final :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid && !dc_abort |-> dc_final == final_expected)
+  else $error("beat of channel %0d: final flag %0b, expected %0b", dc_ch, dc_final, final_expected);
 
   c_beat_killed :
   cover property (@(posedge clk) disable iff (!rst_n) dc_valid && dc_ready && dc_last && dc_killed);

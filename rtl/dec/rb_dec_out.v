@@ -29,6 +29,7 @@ module rb_dec_out (
     output wire         dc_last_o,
     output wire         dc_abort_o,
     output wire         dc_killed_o,
+    output wire         dc_final_o,
     output wire [  5:0] dc_ch_o,
     output wire [  3:0] dc_tag_o,
     output wire [  2:0] dc_msg_idx_o,
@@ -46,7 +47,7 @@ module rb_dec_out (
 
   `include "rb_defs.vh"
 
-  localparam BEAT_W = 1 + 1 + 1 + 6 + 4 + 3 + 8 + 6;
+  localparam BEAT_W = 1 + 1 + 1 + 6 + 4 + 3 + 8 + 6 + 1;
   localparam ST_IDLE = 2'd0;
   localparam ST_BEATS = 2'd1;
   localparam ST_MARK = 2'd2;
@@ -59,6 +60,7 @@ module rb_dec_out (
   reg     [          5:0] ch_q;
   reg     [          3:0] tag_q;
   reg     [          2:0] k_q;
+  reg                     final_q;
   reg     [          5:0] prev_q;
   reg     [          5:0] last_bits_q  [0:RB_NUM_CH-1];
   wire                    head_chunk;
@@ -111,9 +113,9 @@ module rb_dec_out (
   assign issue = issue_marker || issue_beat;
   assign issue_fields = issue_marker ?
       {1'b1, 1'b1, 1'b1, (state_q == ST_MARK) ? ch_q : ot_ch_i,
-       (state_q == ST_MARK) ? tag_q : ot_tag_i, 3'd0, 8'd0, 6'd0} :
+       (state_q == ST_MARK) ? tag_q : ot_tag_i, 3'd0, 8'd0, 6'd0, 1'b0} :
       {1'b0, (beat_q == 5'd0), (beat_q == 5'd31), ch_q, tag_q, k_q, msg_q[255:248],
-       (beat_q == 5'd0) ? prev_q : 6'd0};
+       (beat_q == 5'd0) ? prev_q : 6'd0, final_q};
 
   // step through the message
   always @(posedge clk or negedge rst_n) begin
@@ -173,6 +175,7 @@ module rb_dec_out (
       ch_q   <= ot_ch_i;
       tag_q  <= ot_tag_i;
       k_q    <= ot_k_i;
+      final_q <= ot_final_i;
       prev_q <= (ot_k_i == 3'd0) ? 6'd0 : last_bits_q[ot_ch_i];
       last_bits_q[ot_ch_i] <= tb_bits_i[5:0];
     end else if (issue_beat) begin
@@ -259,6 +262,7 @@ module rb_dec_out (
   assign dc_valid_o = oq_valid_q[oq_rd_q];
   assign dc_abort_o = oq_head[BEAT_W+31];
   assign dc_killed_o = oq_killed_q[oq_rd_q];
+  assign dc_final_o = oq_head[BEAT_W+1];
   assign dc_first_o = oq_head[BEAT_W+30];
   assign dc_last_o = oq_head[BEAT_W+29];
   assign dc_ch_o = oq_head[BEAT_W+23+:6];

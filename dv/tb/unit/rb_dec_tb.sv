@@ -62,6 +62,7 @@ module rb_dec_tb;
   wire         dc_last;
   wire         dc_abort;
   wire         dc_killed;
+  wire         dc_final;
   wire  [ 5:0] dc_ch;
   wire  [ 3:0] dc_tag;
   wire  [ 2:0] dc_msg_idx;
@@ -110,6 +111,7 @@ module rb_dec_tb;
       .dc_last_o      (dc_last),
       .dc_abort_o     (dc_abort),
       .dc_killed_o    (dc_killed),
+      .dc_final_o     (dc_final),
       .dc_ch_o        (dc_ch),
       .dc_tag_o       (dc_tag),
       .dc_msg_idx_o   (dc_msg_idx),
@@ -510,6 +512,7 @@ module rb_dec_tb;
         int id;
         if (rx_beat != 0) fail("abort marker inside a message");
         if (!dc_first || !dc_last) fail("abort marker without first and last");
+        if (dc_final) fail("abort marker with the final flag");
         if (dc_byte != 0 || dc_hard != 0 || dc_kept != 0 || dc_prev != 0 || dc_msg_idx != 0)
           fail("abort marker with non-zero fields");
         if (expect_q[ch].size() == 0) begin
@@ -573,6 +576,14 @@ module rb_dec_tb;
           if (dc_hard !== hard_expected || dc_kept !== kept_expected)
             fail($sformatf("burst %0d message %0d beat %0d hard/kept", rx_burst, rx_msg, rx_beat));
           if (int'(dc_ch) != b_ch[rx_burst]) fail("channel changed inside a message");
+          if (dc_final != (rx_msg == b_count[rx_burst] - 1))
+            fail($sformatf(
+                 "burst %0d message %0d beat %0d: final flag %0b",
+                 rx_burst,
+                 rx_msg,
+                 rx_beat,
+                 dc_final
+                 ));
         end
         if (dc_last != (rx_beat == 31)) fail($sformatf("last flag on beat %0d", rx_beat));
         if (dc_last && rx_burst >= 0 && dc_killed != b_killed[rx_burst])
