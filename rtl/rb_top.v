@@ -400,6 +400,7 @@ module rb_top (
       .dc_last_i      (dc_last),
       .dc_abort_i     (dc_abort),
       .dc_killed_i    (dc_killed),
+      .dc_final_i     (dc_final),
       .dc_ch_i        (dc_ch),
       .dc_tag_i       (dc_tag),
       .dc_msg_idx_i   (dc_msg_idx),

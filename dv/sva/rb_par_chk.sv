@@ -1,7 +1,7 @@
 // Parity unit checker
 module rb_par_chk #(
     parameter int OUT_DEPTH = 2,
-    parameter int ITEM_W = 439,
+    parameter int ITEM_W = 440,
     parameter int BEATS = 32
 ) (
     input logic              clk,
@@ -14,6 +14,7 @@ module rb_par_chk #(
     input logic              dc_last,
     input logic              dc_abort,
     input logic              dc_killed,
+    input logic              dc_final,
     input logic [       5:0] dc_ch,
     input logic [       3:0] dc_tag,
     input logic [      48:0] dc_payload,
@@ -22,6 +23,7 @@ module rb_par_chk #(
     input logic              pa_ready,
     input logic              pa_abort,
     input logic              pa_killed,
+    input logic              pa_final,
     input logic [       5:0] pa_ch,
     input logic [       3:0] pa_tag,
     input logic [ITEM_W-1:0] out_item,
@@ -52,6 +54,7 @@ module rb_par_chk #(
     logic [5:0]  ch;
     logic [3:0]  tag;
     logic        killed;
+    logic        final_message;
     logic [31:0] disabled_at;
   } item_id_t;
 
@@ -104,16 +107,18 @@ module rb_par_chk #(
         if (expected.size() != 0) begin
           a_item_order :
           assert (expected[0].is_abort == pa_abort && expected[0].ch == pa_ch &&
-                  expected[0].tag == pa_tag)
+                  expected[0].tag == pa_tag && expected[0].final_message == pa_final)
           else
             $error(
-                "parity item out of order: ch %0d tag %0d abort %0b, expected ch %0d tag %0d abort %0b",
+                "parity item out of order: ch %0d tag %0d abort %0b final %0b, expected ch %0d tag %0d abort %0b final %0b",
                 pa_ch,
                 pa_tag,
                 pa_abort,
+                pa_final,
                 expected[0].ch,
                 expected[0].tag,
-                expected[0].is_abort
+                expected[0].is_abort,
+                expected[0].final_message
             );
           expected.delete(0);
         end
@@ -121,6 +126,7 @@ module rb_par_chk #(
       if (dc_valid && dc_ready && (dc_last || dc_abort)) begin
         expected.push_back('{is_abort: dc_abort, ch: dc_ch, tag: dc_tag,
                            killed: !dc_abort && (dc_killed || !ch_enable[dc_ch]),
+                           final_message: !dc_abort && dc_final,
                            disabled_at: disabled_clocks[dc_ch] + 32'(!ch_enable[dc_ch])});
       end
     end
@@ -129,7 +135,7 @@ module rb_par_chk #(
   // decoder stream holds under back-pressure
   property p_dc_hold;
     @(posedge clk) disable iff (!rst_n) dc_valid && !dc_ready |=> dc_valid && $stable(
-        {dc_first, dc_last, dc_abort, dc_ch, dc_tag, dc_payload}
+        {dc_first, dc_last, dc_abort, dc_final, dc_ch, dc_tag, dc_payload}
     );
   endproperty
 

@@ -28,6 +28,7 @@ module rb_par (
     input wire dc_last_i,
     input wire dc_abort_i,
     input wire dc_killed_i,
+    input wire dc_final_i,
     input wire [5:0] dc_ch_i,
     input wire [3:0] dc_tag_i,
     input wire [2:0] dc_msg_idx_i,
@@ -39,6 +40,7 @@ module rb_par (
     input wire pa_ready_i,
     output wire pa_abort_o,
     output wire pa_killed_o,
+    output wire pa_final_o,
     output wire [5:0] pa_ch_o,
     output wire [3:0] pa_tag_o,
     output wire [2:0] pa_msg_idx_o,
@@ -94,7 +96,8 @@ module rb_par (
   localparam ITEM_IDX = ITEM_COUNT + COUNT_W;
   localparam ITEM_TAG = ITEM_IDX + RB_MSG_IDX_W;
   localparam ITEM_CH = ITEM_TAG + RB_TAG_W;
-  localparam ITEM_ABORT = ITEM_CH + RB_CH_W;
+  localparam ITEM_FINAL = ITEM_CH + RB_CH_W;
+  localparam ITEM_ABORT = ITEM_FINAL + 1;
   localparam ITEM_W = ITEM_ABORT + 1;
 
   // Every beat that ends an item (a message's last beat or an abort marker)
@@ -126,6 +129,7 @@ module rb_par (
   reg                    in_last_q;
   reg                    in_abort_q;
   reg                    in_killed_q;
+  reg                    in_final_q;
   reg [     RB_CH_W-1:0] in_ch_q;
   reg [    RB_TAG_W-1:0] in_tag_q;
   reg [RB_MSG_IDX_W-1:0] in_idx_q;
@@ -153,6 +157,7 @@ module rb_par (
   always @(posedge clk) begin
     if (accept) begin
       in_killed_q <= dc_killed_i || !rg_ch_enable_i[dc_ch_i];
+      in_final_q <= dc_final_i && !dc_abort_i;
       in_ch_q <= dc_ch_i;
       in_tag_q <= dc_tag_i;
       in_idx_q <= dc_msg_idx_i;
@@ -277,6 +282,7 @@ module rb_par (
   reg [             STAGES-1:0] stage_valid_q;
   reg [             STAGES-1:0] stage_abort_q;
   reg [             STAGES-1:0] stage_killed_q;
+  reg [             STAGES-1:0] stage_final_q;
   reg [             STAGES-1:0] stage_disabled;
   reg [     STAGES*RB_CH_W-1:0] stage_ch_q;
   reg [    STAGES*RB_TAG_W-1:0] stage_tag_q;
@@ -304,6 +310,7 @@ module rb_par (
       stage_killed_q[STAGES-2:0] | stage_disabled[STAGES-2:0],
       in_killed_q || !rg_ch_enable_i[in_ch_q]
     };
+    stage_final_q <= {stage_final_q[STAGES-2:0], in_final_q};
     stage_ch_q <= {stage_ch_q[(STAGES-1)*RB_CH_W-1:0], in_ch_q};
     stage_tag_q <= {stage_tag_q[(STAGES-1)*RB_TAG_W-1:0], in_tag_q};
     stage_idx_q <= {stage_idx_q[(STAGES-1)*RB_MSG_IDX_W-1:0], in_idx_q};
@@ -312,6 +319,7 @@ module rb_par (
   wire                    last_valid = stage_valid_q[STAGES-1];
   wire                    last_abort = stage_abort_q[STAGES-1];
   wire                    last_killed = stage_killed_q[STAGES-1] || stage_disabled[STAGES-1];
+  wire                    last_final = stage_final_q[STAGES-1];
   wire [     RB_CH_W-1:0] last_ch = stage_ch_q[(STAGES-1)*RB_CH_W+:RB_CH_W];
   wire [    RB_TAG_W-1:0] last_tag = stage_tag_q[(STAGES-1)*RB_TAG_W+:RB_TAG_W];
   wire [RB_MSG_IDX_W-1:0] last_idx = stage_idx_q[(STAGES-1)*RB_MSG_IDX_W+:RB_MSG_IDX_W];
@@ -373,6 +381,7 @@ module rb_par (
   // assemble the item
   wire [ITEM_W-1:0] item = {
     last_abort,
+    last_final,
     last_ch,
     last_tag,
     last_idx,
@@ -413,6 +422,7 @@ module rb_par (
   );
 
   assign pa_abort_o      = out_item[ITEM_ABORT];
+  assign pa_final_o      = out_item[ITEM_FINAL];
   assign pa_ch_o         = out_item[ITEM_CH+:RB_CH_W];
   assign pa_tag_o        = out_item[ITEM_TAG+:RB_TAG_W];
   assign pa_msg_idx_o    = out_item[ITEM_IDX+:RB_MSG_IDX_W];
