@@ -142,6 +142,7 @@ module rb_rec_fv (
   wire [IDX_W-1:0] pa_idx = src_new ? {IDX_W{1'b0}} : src_idx_q[pa_ch];
   wire [IDX_W-1:0] pa_cnt = src_new ? pa_count : src_count_q[pa_ch];
   wire [BSEQ_W-1:0] pa_bseq = src_new ? src_bseq_q[pa_ch] + 1'b1 : src_bseq_q[pa_ch];
+  wire pa_final = !pa_abort && (pa_idx == pa_cnt);
 
   always @(*) begin
     if (!init_q && pa_valid) begin
@@ -279,6 +280,7 @@ module rb_rec_fv (
       .pa_ready_o          (pa_ready),
       .pa_abort_i          (pa_abort),
       .pa_killed_i         (pa_killed),
+      .pa_final_i          (pa_final),
       .pa_ch_i             (pa_ch),
       .pa_tag_i            (pa_tag),
       .pa_msg_idx_i        (pa_idx),
@@ -825,6 +827,11 @@ module rb_rec_fv (
 
   always @(posedge clk) begin
     if (!init_q) begin
+      // the stage's last flag agrees with its index and count
+      if (st_valid) begin
+        assert (u_rec.u_adm.in_final_q == (!st_abort && (st_idx == st_cnt)));
+      end
+
       for (c = 0; c < NCH; c = c + 1) begin
         // burst flags
         assert ((final_q[c] & ~first_q[c]) == {BURSTS{1'b0}});

@@ -140,6 +140,7 @@ module rb_top (
   wire                            pa_ready;
   wire                            pa_abort;
   wire                            pa_killed;
+  wire                            pa_final;
   wire [             RB_CH_W-1:0] pa_ch;
   wire [            RB_TAG_W-1:0] pa_tag;
   wire [        RB_MSG_IDX_W-1:0] pa_msg_idx;
@@ -412,6 +413,7 @@ module rb_top (
       .pa_ready_i     (pa_ready),
       .pa_abort_o     (pa_abort),
       .pa_killed_o    (pa_killed),
+      .pa_final_o     (pa_final),
       .pa_ch_o        (pa_ch),
       .pa_tag_o       (pa_tag),
       .pa_msg_idx_o   (pa_msg_idx),
@@ -451,6 +453,7 @@ module rb_top (
       .pa_ready_o        (pa_ready),
       .pa_abort_i        (pa_abort),
       .pa_killed_i       (pa_killed),
+      .pa_final_i        (pa_final),
       .pa_ch_i           (pa_ch),
       .pa_tag_i          (pa_tag),
       .pa_msg_idx_i      (pa_msg_idx),

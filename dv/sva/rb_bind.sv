@@ -295,6 +295,7 @@ bind rb_rec rb_rec_chk u_rec_chk (
     .stage_valid  (u_adm.in_valid_q),
     .queue_empty  (q_empty),
     .pa_killed    (pa_killed_i),
+    .pa_final     (pa_final_i),
     .pa_count     (pa_count_i),
     .ring_size    (rg_ring_size_i),
     .prod         (rc_ring_prod_o),

@@ -51,6 +51,7 @@ module rb_rec_chk #(
     input logic                       stage_valid,
     input logic                       queue_empty,
     input logic                       pa_killed,
+    input logic                       pa_final,
     input logic [                2:0] pa_count,
     input logic [         RING_W-1:0] ring_size,
     input logic [         RING_W-1:0] prod,
@@ -628,6 +629,24 @@ module rb_rec_chk #(
       !stage_valid && queue_empty && outstanding == 3'd0 && !stop_proc && burst_open == '0
       |-> reserved == '0;
   endproperty
+
+  // A live message's last flag agrees with its count. A killed one may have lost its count to
+  // the start of a new enable, so only the flag is trusted there.
+  property p_final_count;
+    @(posedge clk) disable iff (!rst_n)
+      pa_valid |-> (pa_abort ? !pa_final : (pa_killed || pa_final == (pa_idx == pa_count)));
+  endproperty
+
+  a_final_count :
+  assert property (p_final_count)
+  else
+    $error(
+        "item of channel %0d: last flag %0b, index %0d, count %0d",
+        pa_ch,
+        pa_final,
+        pa_idx,
+        pa_count
+    );
 
   a_after_disable :
   assert property (p_after_disable)

@@ -26,6 +26,7 @@ module rb_rec_adm #(
     output wire                        pa_ready_o,
     input  wire                        pa_abort_i,
     input  wire                        pa_killed_i,
+    input  wire                        pa_final_i,
     input  wire [            CH_W-1:0] pa_ch_i,
     input  wire [           TAG_W-1:0] pa_tag_i,
     input  wire [           IDX_W-1:0] pa_msg_idx_i,
@@ -67,6 +68,7 @@ module rb_rec_adm #(
   reg                           in_valid_q;
   reg                           in_killed_q;
   reg                           in_abort_q;
+  reg                           in_final_q;
   reg     [           CH_W-1:0] in_ch_q;
   reg     [          TAG_W-1:0] in_tag_q;
   reg     [          IDX_W-1:0] in_idx_q;
@@ -133,6 +135,7 @@ module rb_rec_adm #(
       in_valid_q  <= 1'b0;
       in_killed_q <= 1'b0;
       in_abort_q  <= 1'b0;
+      in_final_q  <= 1'b0;
       in_ch_q     <= {CH_W{1'b0}};
       in_tag_q    <= {TAG_W{1'b0}};
       in_idx_q    <= {IDX_W{1'b0}};
@@ -143,6 +146,7 @@ module rb_rec_adm #(
         in_valid_q  <= 1'b1;
         in_killed_q <= pa_killed_i;
         in_abort_q  <= pa_abort_i;
+        in_final_q  <= pa_final_i;
         in_ch_q    <= pa_ch_i;
         in_tag_q   <= pa_tag_i;
         in_idx_q   <= pa_msg_idx_i;
@@ -181,7 +185,7 @@ module rb_rec_adm #(
   assign ch_on = rg_ch_enable_i[in_ch_q] && !in_killed_q;
   assign is_abort = in_abort_q;
   assign is_first = !in_abort_q && (in_idx_q == {IDX_W{1'b0}});
-  assign is_last = !in_abort_q && (in_idx_q == in_count_q);
+  assign is_last = !in_abort_q && in_final_q;
   assign msg_total = {1'b0, in_count_q} + 1'b1;
 
   // Test free space as prod + reserved + count < cons (+ size when prod is not behind cons),
@@ -199,6 +203,8 @@ module rb_rec_adm #(
 
   // A record cut by a disable returns what its burst still holds. The decoder sends no abort
   // marker once a burst's last message has left it, so a cut last record counts ABORTED here.
+  // The last flag comes from the decoder, because a start clears the count of a message that
+  // is still in the parity unit.
   assign cut = !in_abort_q && !ch_on;
   assign settle = cut && is_last;
   assign returning = is_first || ((is_abort || cut) && tag_hit);

@@ -18,6 +18,7 @@ module rb_rec_tb;
     int         tag;
     int         idx;
     int         last_idx;
+    bit         count_lost;
     bit [1:0]   rate;
     bit         spare;
     bit [255:0] bits;
@@ -84,6 +85,7 @@ module rb_rec_tb;
   logic         pa_ready;
   logic         pa_abort;
   wire          pa_killed;
+  logic         pa_final;
   logic [  5:0] pa_ch;
   logic [  3:0] pa_tag;
   logic [  2:0] pa_msg_idx;
@@ -150,6 +152,7 @@ module rb_rec_tb;
       .pa_ready_o          (pa_ready),
       .pa_abort_i          (pa_abort),
       .pa_killed_i         (pa_killed),
+      .pa_final_i          (pa_final),
       .pa_ch_i             (pa_ch),
       .pa_tag_i            (pa_tag),
       .pa_msg_idx_i        (pa_msg_idx),
@@ -427,8 +430,9 @@ module rb_rec_tb;
           pa_killed_q   <= drv_cur.killed;
           pa_ch         <= 6'(drv_cur.ch);
           pa_tag        <= 4'(drv_cur.tag);
+          pa_final      <= !drv_cur.abort && drv_cur.idx == drv_cur.last_idx;
           pa_msg_idx    <= 3'(drv_cur.idx);
-          pa_count      <= 3'(drv_cur.last_idx);
+          pa_count      <= drv_cur.count_lost ? 3'd0 : 3'(drv_cur.last_idx);
           pa_rate       <= drv_cur.rate;
           pa_spare      <= drv_cur.spare;
           pa_bits       <= drv_cur.bits;
@@ -719,6 +723,7 @@ module rb_rec_tb;
     it.tag = tag;
     it.idx = idx;
     it.last_idx = last_idx;
+    it.count_lost = 0;
     it.rate = 2'($urandom_range(2));
     it.spare = 1'($urandom_range(1));
     for (int k = 0; k < 8; k++) it.bits[32*k+:32] = $urandom;
@@ -1176,6 +1181,23 @@ module rb_rec_tb;
     check_quiet("abort after marked message");
     expect_counts("abort after marked message", 39, 1, 0, 0, 0, wb, ab, db);
     consume(16);
+
+    // A start clears the burst information of a first message still in the parity unit, so it
+    // arrives marked with a count of 0. It is not the burst's last, and the decoder's marker
+    // counts the burst.
+    $display("[%0d]   marked first message with its count cleared, then an abort marker", cycle);
+    wb = int'(writes_seen);
+    ab = st_aborts[44];
+    db = st_drops[44];
+    add_burst(part, 44, 2, 0, 0);
+    part[0].killed = 1;
+    part[0].count_lost = 1;
+    drv_q.push_back(part[0]);
+    drv_q.push_back(make_abort(44, part[0].tag));
+    part.delete();
+    quiesce();
+    check_quiet("marked first message, count cleared");
+    expect_counts("marked first message, count cleared", 44, 0, 0, 0, 0, wb, ab, db);
 
     // a burst refused at admission whose last message is then marked counts in both
     $display("[%0d]   refused burst with a marked last message", cycle);
