@@ -1001,11 +1001,13 @@ Streams between the front end and the back end
      - time, frequency, SNR, lock, header fields and burst sequence, at payload symbol 96
    * - message beats
      - ``rb_dec`` to ``rb_par``
-     - 32 beats a message of eight decoded bits, their hard decisions and received flags and the
-       killed mark, with valid and ready; a one-beat abort marker when a burst ends early
+     - 32 beats a message of eight decoded bits, their hard decisions and received flags, the
+       killed mark and the last-message flag, with valid and ready; a one-beat abort marker when
+       a burst ends early
    * - message item
      - ``rb_par`` to ``rb_rec``
-     - one wide item a message with every record field and the killed mark, with valid and ready
+     - one wide item a message with every record field, the killed mark and the last-message
+       flag, with valid and ready
 
 Each soft-buffer step is eight bits: the soft value of c0 in bits 3:0 and of c1 in bits 7:4, each
 from −7 to +7, positive for a 0 bit, with 0 as an erasure. Four steps make a buffer word.
@@ -1130,6 +1132,10 @@ Only the last beat's mark reaches the item, but every beat carries the mark of i
 ``pa_killed_o`` adds the present clock through the enable of ``pa_ch_o``, so it can rise while the
 item waits and never falls.
 
+The last-message flag takes the path of the message index. ``rb_dec_out`` stores the final flag of
+the chunk whose message it emits and sets ``dc_final_o`` on every beat of that message, and the
+parity unit carries it to ``pa_final_o``. It is 0 on a marker beat and on an abort item.
+
 ``rb_rec`` decides admission at the first record of a burst and keeps the reservations, builds
 each 64-byte record and writes it as one four-beat burst with up to four writes outstanding. The
 producer index moves in slot order over records whose response was OKAY. A stop or an error
@@ -1228,9 +1234,13 @@ therefore never written, even when the channel is enabled again before the recor
 
 A record discarded for a disable at the ring stage returns all that its burst still holds of its
 reservation, and the burst takes no further record. An entry discarded from the queue returns its
-own slot. When the discarded record is its burst's last (message index equal to the count), the
-records unit counts ``ABORTED`` once for the channel, because the decoder sends no abort marker
-once a burst's last message has left it. A burst whose later messages are still in the decoder
+own slot. When the discarded record is its burst's last, the records unit counts ``ABORTED`` once
+for the channel, because the decoder sends no abort marker once a burst's last message has left
+it. The last-message flag (``pa_final_i``) is set by the decoder from the final flag of the
+message's chunk (``dc_final_o``) and travels with the message, because the count field cannot be
+trusted for a killed message. A start that empties the burst information of a message still in
+the parity unit leaves its count at 0, and such a message settles its burst only if it is the
+burst's last. A burst whose later messages are still in the decoder
 gets the decoder's abort marker instead, which returns the rest of the reservation and is counted
 by the decoder alone. The table gives the outcome for each case.
 
