@@ -125,6 +125,7 @@ module rb_top (
   wire                            dc_last;
   wire                            dc_abort;
   wire                            dc_killed;
+  wire                            dc_final;
   wire [             RB_CH_W-1:0] dc_ch;
   wire [            RB_TAG_W-1:0] dc_tag;
   wire [        RB_MSG_IDX_W-1:0] dc_msg_idx;
@@ -139,6 +140,7 @@ module rb_top (
   wire                            pa_ready;
   wire                            pa_abort;
   wire                            pa_killed;
+  wire                            pa_final;
   wire [             RB_CH_W-1:0] pa_ch;
   wire [            RB_TAG_W-1:0] pa_tag;
   wire [        RB_MSG_IDX_W-1:0] pa_msg_idx;
@@ -354,6 +356,7 @@ module rb_top (
       .dc_last_o      (dc_last),
       .dc_abort_o     (dc_abort),
       .dc_killed_o    (dc_killed),
+      .dc_final_o     (dc_final),
       .dc_ch_o        (dc_ch),
       .dc_tag_o       (dc_tag),
       .dc_msg_idx_o   (dc_msg_idx),
@@ -398,6 +401,7 @@ module rb_top (
       .dc_last_i      (dc_last),
       .dc_abort_i     (dc_abort),
       .dc_killed_i    (dc_killed),
+      .dc_final_i     (dc_final),
       .dc_ch_i        (dc_ch),
       .dc_tag_i       (dc_tag),
       .dc_msg_idx_i   (dc_msg_idx),
@@ -409,6 +413,7 @@ module rb_top (
       .pa_ready_i     (pa_ready),
       .pa_abort_o     (pa_abort),
       .pa_killed_o    (pa_killed),
+      .pa_final_o     (pa_final),
       .pa_ch_o        (pa_ch),
       .pa_tag_o       (pa_tag),
       .pa_msg_idx_o   (pa_msg_idx),
@@ -448,6 +453,7 @@ module rb_top (
       .pa_ready_o        (pa_ready),
       .pa_abort_i        (pa_abort),
       .pa_killed_i       (pa_killed),
+      .pa_final_i        (pa_final),
       .pa_ch_i           (pa_ch),
       .pa_tag_i          (pa_tag),
       .pa_msg_idx_i      (pa_msg_idx),
