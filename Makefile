@@ -52,7 +52,7 @@ SIM_CASES ?= one_burst_r12 register_unmapped
 LANE_CASES ?= lane_rates lane_shuffled lane_noise lane_back_to_back lane_reconfig lane_reenable \
 	lane_reset lane_lock lane_last_ticket lane_agc_hold lane_lock_edge lane_seed_disable
 LANE_SIM_CASES ?= $(LANE_CASES)
-KNOWN_FAIL ?= reenable_first_record
+KNOWN_FAIL ?=
 
 # Long top-level cases, run by make load outside CI, and the comparison of channel 37 alone and
 # at full load.

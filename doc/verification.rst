@@ -1742,10 +1742,6 @@ checks, with its reason. A case of ``KNOWN_FAIL`` stays in the suite and runs in
 failing it. Each entry of ``KNOWN_FAIL``, ``COVER_KNOWN`` and ``MUTANT_KNOWN`` in the Makefile must
 be named here.
 
-- ``reenable_first_record`` fails. Where a channel is disabled and enabled again from 20 to 62
-  clocks before its first record would be presented (12 of the 32 sweep points), ``ABORTED``
-  reads 2 for the one burst, which the interface specification (Channel configuration) counts
-  once. No record of the old burst is written after the enable at any point.
 - A cut is timed from an earlier record of another channel by the spacing that the calibration
   pass measured, and an earlier cut can change that spacing. A first record that was still
   presented came up to 7 clocks earlier than planned after earlier cuts, so a point of
