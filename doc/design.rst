@@ -1102,7 +1102,10 @@ the head of the items in flight (``killed_now``, the item's killed flag or the c
 that clock). From the next clock on, the message carries a killed mark, which every clock with the
 channel's enable low sets, until the records unit takes the item. An epoch is not enough here,
 because a disable and an enable can complete within three clocks of each other while the message
-sits in one stage, and the enable is then high again at every later test.
+sits in one stage, and the enable is then high again at every later test. A burst's final message
+counts as emitted from the clock in which it passes the test. From then on the decoder sends no
+abort marker for the burst, and a later disable is left to the records unit, which discards the
+marked message and counts ``ABORTED``.
 
 Each flop in the table below holds the disabled clocks up to the one before the present clock, and
 the present clock is added as the message moves to the next flop. The mark of a message under
@@ -1230,7 +1233,10 @@ enable was low in at least one clock since the decoder's liveness test of the me
 clock included. The ring stage discards a message that arrives marked or whose channel is disabled
 in any clock while it waits there. The record queue discards an entry whose channel is disabled in
 any clock while it waits, the clock of its launch included. A record lost for a disable is
-therefore never written, even when the channel is enabled again before the record moves.
+therefore never written, even when the channel is enabled again before the record moves. A record
+is launched in the clock before its write address is first presented. A ``CH_CTRL`` write that
+completes in clock A lowers the enable from A + 1, so the last launch of the old enable is in A
+and its write address is first presented in A + 1.
 
 A record discarded for a disable at the ring stage returns all that its burst still holds of its
 reservation, and the burst takes no further record. An entry discarded from the queue returns its

@@ -284,3 +284,81 @@ rb_ldpc verification document.
      - medium
      - Output buffer slots of 1,920 bits.
      - ``ldpc_core_mb2``, all 15 information beats of every codeword checked.
+
+Disable in the records path
+---------------------------
+
+The killed mark and last-message flag that carry a disable from the decoder to the records unit,
+and the ring restart that takes effect in the clock after the enable write, were reviewed in the
+same way from the interface specification and the design guide alone. The reviewer showed no fault
+that corrupts a record or keeps a reservation. The rows below are the cases that the documents
+left open or stated wrongly, and one bound that does not hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - D1
+     - A one-message burst's record reaches a stopped ring five clocks after its channel's disable.
+       The error-response rule counts it in ``DROPPED``, the admission rule counts a burst aborted
+       earlier in neither, and the design table gives both.
+     - medium
+     - The specification (Channel configuration) now says that a first record that reaches the
+       ring stage after its channel's disable is discarded without the admission test, whatever
+       the ring's state, and counts in ``ABORTED`` only.
+     - Not yet written at the ports. The ``rb_rec`` unit testbench and the records proof check the
+       counts of cut bursts with the ring running.
+   * - D2
+     - The decoder takes a burst's final chunk at t0, and the channel is disabled at t0 + 1 while
+       the beats wait on ``dc_ready``. If the decoder then also sent a marker, the burst would
+       count twice in ``ABORTED``.
+     - medium
+     - The design guide (Liveness past the decoder) now states that a final message counts as
+       emitted from the clock in which it passes the liveness test, and that the decoder sends no
+       marker after it.
+     - ``rb_dec`` unit testbench phases that disable a channel while its message waits at the
+       output (the mark checked on exactly that message). The count at the ports for this timing
+       is not yet written.
+   * - D3
+     - A last record is first presented three clocks before the disable write completes and
+       ``m_axi_awready`` stays low for 40 clocks. "Before its last record is sent" would count it
+       in ``ABORTED``, but it is written.
+     - medium
+     - The specification counts a burst whose last record is written or discarded, and says that a
+       record first presented by the clock after the disable write completes is written.
+     - ``disable_last_record`` sweeps disables across the last record; its points before the
+       record all discard it.
+   * - D4
+     - With a re-enable two clocks after that disable, the written record completes after the
+       enable, which "no record of the old burst appears after the enable" forbids.
+     - low
+     - The specification now bounds the clock in which an old record's address is first presented
+       and allows its write to complete after the enable.
+     - ``reenable_first_record``.
+   * - D5
+     - The clock of a record's launch against ``m_axi_awvalid`` and the first clock in which the
+       records unit sees a disable are not given, so an address first presented in the clock after
+       the disable write could be read as discarded.
+     - low
+     - The design guide (Disable in the records path) gives both clocks.
+     - ``disable_last_record`` prints the distance of every presented record from its disable.
+   * - D6
+     - With write backpressure held for about 1.2 ms, one channel can have about 11 one-message
+       bursts in flight past the decoder. A disable then discards all of them within about 40
+       clocks, while a ring stop can keep the records port on up to 128 ``DROPPED`` events. The
+       records unit's 3-bit count of a channel's waiting ``ABORTED`` events could then overflow.
+     - low
+     - Not fixed. Listed in the verification document's known issues.
+     - None.
+   * - D7
+     - A disable one clock before an error response, with the burst's last record in the record
+       queue: the "either count" rule was written for a stop alone.
+     - low
+     - The specification (Error response) now allows either count, as for a stop.
+     - ``rb_rec`` unit testbench (a stop meeting a disable) and the records proof, which allows
+       stops and error responses in any clock.

@@ -364,7 +364,8 @@ Error response
    reservations are cleared and every admitted burst is marked dropped as for a stop.
    ``STATUS.RING_STOPPED`` is set, ``AXI_ERR`` increments and the ``AXI`` interrupt cause is set.
    Records that reach the ring stage while the ring is stopped or disabled are discarded, and their
-   bursts are counted as dropped once each.
+   bursts are counted as dropped once each. A burst whose channel was disabled shortly before the
+   error response may be counted either way, as for a stop.
 
 Restart
    Setting ``RING_CTRL.ENABLE`` while ``STATUS.RING_IDLE`` is set clears ``RING_PROD``,
@@ -682,14 +683,18 @@ decoder. A record of the channel whose write address is first presented in the c
 disable write completes, or earlier, is written. Every later record of the old enable is
 discarded, even if the channel is enabled again before it would be sent, and the burst's unused
 reservation is returned. A burst counts once in ``ABORTED`` when its channel is disabled after a
-valid header and before its last record is sent, whichever unit holds the burst then. A burst
-that was refused at admission and whose last message had not passed the ring stage then counts
-in both ``DROPPED`` and ``ABORTED``. ``CH_STATUS.DRAINED`` is set once nothing of the channel is left in flight: every record of
+valid header and before its last record is written or discarded, whichever unit holds the burst
+then. A burst whose last record is written by the rule above does not count. A burst that was
+refused at admission and whose last message had not passed the ring stage then counts in both
+``DROPPED`` and ``ABORTED``. A first record that reaches the ring stage after its channel's
+disable is discarded without the admission test, whatever the state of the ring, so its burst
+counts in ``ABORTED`` only. ``CH_STATUS.DRAINED`` is set once nothing of the channel is left in flight: every record of
 the channel that will be written has its write response, and no later record of the old enable
 is written.
 Other channels are never disturbed. Enabling the channel again before it has drained is allowed.
-Items of the old enable are still dropped, and no record of the old burst appears after the
-enable.
+Items of the old enable are still dropped, and no record of the old enable has its write address
+first presented later than the clock after the disable write completes. Writes already presented
+may complete after the enable.
 
 Errors
 ------
