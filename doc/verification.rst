@@ -1483,16 +1483,20 @@ prints each mutant's result as it ends and a table of all of them at the end. ``
 mutant-proofs`` runs the proofs alone.
 
 The front-end rows run against lane cases, the rows of the decoder, parity and records units
-against their unit testbenches, the register rows and mutants 22 and 23 against top-level cases,
+against their unit testbenches, the register rows other than 31 and mutants 22 and 23 against
+top-level cases,
 and mutants 1, 5, 8, 13, 19 and 21 as equivalence proofs. Each row names the shortest case that
 was seen to kill it. Most lane rows run against ``lane_shuffled``, the shortest lane case, but
 mutant 11 passes it and runs against ``lane_lock``. Mutants 4 and 15 fail ``lane_shuffled`` in the
 simulator on the header checker's ``a_known``. Mutant 23 fails ``one_burst_r12`` on the parity
-checker's ``a_held``, 28 fails it with its one record missing, and 29 fails it on the register
-checker's ``a_ring_start`` in the first clock after reset. Mutant 30 fails ``irq_coalesce``, whose
-``RECORDS`` timer check finds the cause one clock late. A signal-by-signal proof in the manner of mutant 5, not kept in the
-project, found mutant 29 equal to the design at the outputs of the register block and the
-records unit, so only the checker sees it.
+checker's ``a_held``, and 28 fails it with its one record missing. Mutant 30 fails
+``irq_coalesce``, whose ``RECORDS`` timer check finds the cause one clock late. Mutant 31 leaves
+reset with the counter access flag set, so a counter read as the first access after reset never
+completes. Any other access completes and clears the flag, so the top-level cases, which begin
+with a ``STATUS`` poll, pass it, and ``rb_reg_tb``, whose first access is a counter read, kills
+it. Mutant 29 left the table when its line left the register block with the ring start that is
+now decoded in the completing write, and mutant 31 was drawn in the register unit in its place
+(``scripts/mutants.py draw --units reg --count 1``).
 
 Mutant 16 starts the soft-buffer write queue's read pointer one entry ahead, so every entry
 leaves one push late and the last entry of a run stays in the queue. ``lane_last_ticket`` ends on
@@ -1609,13 +1613,15 @@ the make target that measured it. The README gives the same results in short.
      - ``make load`` (``load_alone``)
    * - full design at the slow corner, 2,780 ps clock
      - no negative slack
-     - +164 ps buffered without wires, no negative slack; the layout estimate misses by 18 ps
-       (see Known issues); 386,039 cells
+     - +227.6 ps buffered without wires, no negative slack; the layout estimate misses by 6 ps
+       (see Known issues); 388,027 cells
      - ``make synth``
    * - layout of every block at both corners, 2,780 ps clock
-     - every net routed, no router DRC violation, no negative setup or hold slack
-     - 15 of 15 blocks met, worst setup slack +87.5 ps (``rb_dec_sched``), worst hold slack
-       +4.1 ps (``rb_par``)
+     - every net routed, no router DRC violation, no negative setup, hold, recovery or removal
+       slack
+     - 15 of 15 blocks met, worst setup slack +80.2 ps (``rb_dec_sched``), worst hold slack
+       +5.5 ps (``rb_hdr``), worst recovery slack +1,048.6 ps (``rb_reg``), worst removal slack
+       +39.3 ps (``rb_dec_fetch``)
      - ``make pnr``
    * - routed netlist of every block against its RTL
      - equivalent
@@ -1624,7 +1630,7 @@ the make target that measured it. The README gives the same results in short.
    * - synthesized netlist of the full design in the simulator, from unknown state
      - every control output known after reset, ``one_burst_r12`` passes
      - every control output known in the 3,000 clocks after reset; ``one_burst_r12`` passes
-       (80 s), on the netlist of 382,868 cells
+       (166 s), on the netlist of 388,027 cells
      - ``make gate-reset``, ``make gate-top``
    * - Eb/N0 at 1% message error rate, rate 1/2, 4 Msym/s, ±1% carrier offset, random timing
        phase, 2,048 messages a point at 3.50, 3.80, 4.10 and 4.40 dB (64 channels, four
@@ -1807,29 +1813,35 @@ be named here.
   bound (18,721 and 68 accepted clocks) is checked in simulation only (Formal proofs).
 - The ``reach`` task does not show an aged head that is stuck behind an aborted burst calling its
   channel's marker. A longer run reached that case at step 14, past the task's time.
+- That the decoder and the records unit never both count one burst in ``ABORTED`` rests on the
+  decoder's last-message flag: the decoder sends a marker only for a burst whose final message it
+  did not emit, and the records unit counts only a cut message that carries the flag. The records
+  proof takes the flag from its message source and does not prove the decoder's side of the rule.
+  ``disable_last_record`` and ``reenable_first_record`` check the count at the ports.
+- The records unit keeps each channel's waiting ``ABORTED`` events in a 3-bit count. With write
+  backpressure held for about 1.2 ms, one channel can have about 11 one-message bursts in flight
+  past the decoder, and a disable discards all of them within about 40 clocks. While a ring stop
+  keeps the records port on its ``DROPPED`` events, that count could pass 7 and lose events. No
+  assertion watches the count and no case reaches it (design review, row D6).
+- A message of an old enable whose CRC check completes after the channel is enabled again counts
+  in ``MESSAGES`` and in the new enable's first alarm window, as the specification's rule for these
+  counts reads (a message counts when its check completes while its channel is enabled). Its
+  record is discarded.
 - The records proof holds at two channels and small index widths and does not prove progress.
   By the unit's rule a burst cut by a disable can count in ``DROPPED`` as well as in ``ABORTED``
   (Formal proofs).
 - ``make formal`` can fail on a heavily loaded machine. The scheduler's ``prove`` and ``bound``
   tasks took 684 s and 710 s side by side at a load average of about 17 on eight cores, and both
   passed the former 900 s limit per task at a load of about 23. The limit is now 1,800 s.
-- The carrier unit and the register block meet hold only with a second hold repair and a larger
-  buffer budget, and hold buffers are about a third of their cells after layout (Synthesis and
-  layout).
-- The synthesis estimate of the layout misses the full design's clock by 18 ps on the product of
-  the moment count and M4 in the header unit's SNR estimate. The same path has +164 ps once wide
-  nets are buffered, and the header unit meets the clock in its own layout with +179.6 ps
-  (Synthesis and layout).
-- The scheduler's setup slack in its own layout fell from +361.6 ps to +87.5 ps with the aged-head
-  decision on its port path.
-- The routed register block was proved equal to its RTL before the ``ID`` register's version
-  changed to 1.1, a constant, and was not laid out again after that. ``make gate-reset`` and
-  ``make gate-top`` last ran on the release 1.0 netlist.
-- The layout slack of ``rb_sbuf``, the decoder units other than ``rb_dec_trace`` and
-  ``rb_dec_flight``, and ``rb_rec`` was read from the first path group of the final report only.
-  For every block but ``rb_ing``, ``rb_tim``, ``rb_det``, ``rb_car``, ``rb_hdr``,
-  ``rb_dec_trace`` and ``rb_reg`` the routing of every net rests on the router's log alone
-  (Synthesis and layout).
+- The carrier unit, the register block, the parity unit and the decoder's output unit meet hold
+  only with a second hold repair and a larger buffer budget. In the carrier unit and the register
+  block hold buffers are about a third of the cells after layout (Synthesis and layout).
+- The synthesis estimate of the layout misses the full design's clock by 6 ps on the product of
+  the moment count and M4 in the header unit's SNR estimate (lane 1). The same path has +228 ps
+  once wide nets are buffered, and the header unit meets the clock in its own layout with
+  +91.6 ps (Synthesis and layout).
+- The scheduler's setup slack in its own layout is +80.2 ps, on the port path from the fill
+  queue's read pointer through the aged-head decision to ``sc_start_o``.
 - CI misses 90 minutes on two cores. There ``make lint test elab`` alone took about 74 minutes
   and the whole run 92 minutes at a load average of 5 to 31, most of it in the build of the
   top-level testbench and its 37 cases in Verilator (Results). That run came before the LDPC

@@ -325,6 +325,15 @@ module rb_reg_tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
+    // Read a counter as the first access after reset. It waits out the sweep and must read 0.
+    begin
+      bit [31:0] value;
+      apb.read(StBase + 16'(StStride * 5 + 4 * 2), value);
+      if (value != 32'h0)
+        fail($sformatf("first access after reset read counter 2 of channel 5 as %0d", value));
+      $display("rb_reg_tb: first access after reset, a counter read, done at clock %0d", cycle);
+    end
+
     // wait for the sweep after reset
     apb.poll(RegStatus, 32'h1, 32'h1);
     $display("rb_reg_tb: counters swept at clock %0d", cycle);
