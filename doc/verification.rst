@@ -1691,8 +1691,9 @@ the banked RAM wrapper, before the scheduler's aging rule, the split of the carr
 units and the move of the register block's held amounts into its checker. The split and the
 register change leave every unit boundary bit-exact (lane cases, ``make eqcheck``), and the
 scheduler change moves only the order and the time at which chunks are decoded, not the decoded
-bits, so the figures stand for release 1.1 too. The load figures (``make load``) ran with the
-aging rule.
+bits, so the figures stand for release 1.1 too. The load figures (``make load``) ran on the current
+RTL, with the disable marks of the records path and the restart timing, and gave the same
+figures as before them.
 
 Every performance target fails on a testbench error other than the ones its design expects. Two
 kinds are allowed. The failed ``DETECTED`` reads of the case's final register reads, and the one
@@ -1718,11 +1719,13 @@ at a load average of about 3 to 5 on eight cores, every task passed in about 7.5
 scheduler, and ``prove`` 27 s and ``cover`` 13 s for the records unit. The proofs of mutants 8
 and 13 take about 5 and 2 minutes of processor time.
 
-The last whole ``.ci/run`` on eight cores, with the builds shared and the LDPC pool's tests and
-the scheduler's new proofs in it, ran in a clean clone with an empty ``HOME`` at a load average of
-about 8 and took 22 minutes: ``make lint test elab`` 864 s (127 passed, 0 failed), ``make
-coverage`` 2 s (99.8% of lines, 98.9% of branches), ``make formal`` 297 s and ``make mutants``
-156 s (24 killed, 6 proved equal). Before the builds were shared the same run took 51 minutes.
+The last whole ``.ci/run`` on eight cores, with ``ring_restart_readback``,
+``disable_last_record`` and ``reenable_first_record`` in it, ran in a clean clone with an empty
+``HOME`` while a ``make load`` run shared the machine for its first ten minutes, and took
+38 minutes: ``make lint test elab`` 1,260 s (130 passed, 0 failed), ``make coverage`` 3 s (99.8%
+of lines, 98.9% of branches, 144 of 144 cover points), ``make formal`` 558 s (the scheduler's
+``prove`` 492 s and ``bound`` 558 s side by side) and ``make mutants`` 268 s (24 killed, 6 proved
+equal). The run before these three cases, on a quieter machine, took 22 minutes.
 
 With the builds shared, ``.ci/run`` in a clean clone with an empty ``HOME``, held to two cores by
 ``taskset``, ran while other work kept the machine's load average between 5 and 31 on its eight
@@ -1769,7 +1772,9 @@ be named here.
   and the timing loop must take up the rest of the move, less than one interpolant period (design
   guide, Timing).
 - The receiver performance targets ran before the scheduler's aging rule, the unit split and the
-  register change of release 1.1, which do not change a decoded bit (Results).
+  register change of release 1.1, and before the disable marks of the records path and the
+  restart timing. None of these changes a decoded bit, and the performance cases disable no
+  channel and restart no ring (Results).
 - The specification's floating-point baselines (3.50 dB, and 3.34 dB counting decoded bursts only)
   were measured with the floating-point receiver's earlier timing seed. With its corrected seed
   ``model-mer`` gives 3.53 dB and 3.46 dB. The targets keep the specification's figure.
@@ -1845,8 +1850,9 @@ be named here.
 - CI misses 90 minutes on two cores. There ``make lint test elab`` alone took about 74 minutes
   and the whole run 92 minutes at a load average of 5 to 31, most of it in the build of the
   top-level testbench and its 37 cases in Verilator (Results). That run came before the LDPC
-  pool's tests and the scheduler's longer proofs joined CI, so a run on two cores now will take
-  longer. On eight cores the whole run takes 22 minutes.
+  pool's tests, the scheduler's longer proofs and the three cases of the disable and restart
+  rules joined CI, so a run on two cores now will take longer, and it has not been measured. On
+  eight cores the last whole run took 38 minutes.
 - Under random initial state a reset net that starts low never falls in Verilator, so the flops
   behind it take their reset value only at the first clock edge. The port checkers therefore check
   the outputs in reset from the second edge on.
